@@ -1,0 +1,220 @@
+module enf_top
+  import enf_pkg::*;
+#(
+    parameter int unsigned NODE_COUNT = 64,
+    parameter bit ENABLE_COMPARE = 1'b1,
+    parameter bit ENABLE_BIRA = 1'b1,
+    parameter bit ENABLE_AXIS = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // tap
+    input  logic tck,
+    input  logic trst_n,
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_en,
+
+    // test port
+    input  logic                 tp_in_valid,
+    input  logic [WordWidth-1:0] tp_in_data,
+    output logic                 tp_out_valid,
+    output logic [WordWidth-1:0] tp_out_data,
+
+    // axi4-stream in
+    input  logic                 axis_in_tvalid,
+    output logic                 axis_in_tready,
+    input  logic [WordWidth-1:0] axis_in_tdata,
+    input  logic                 axis_in_tlast,
+
+    // axi4-stream out
+    output logic                 axis_out_tvalid,
+    input  logic                 axis_out_tready,
+    output logic [WordWidth-1:0] axis_out_tdata,
+    output logic                 axis_out_tlast,
+
+    // apb4
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    input  logic [ApbAddrWidth-1:0] apb_paddr,
+    input  logic [   WordWidth-1:0] apb_pwdata,
+    input  logic [             3:0] apb_pstrb,
+    input  logic [             2:0] apb_pprot,
+    output logic [   WordWidth-1:0] apb_prdata,
+    output logic                    apb_pready,
+    output logic                    apb_pslverr,
+
+    output logic irq,
+
+    // partitions
+    input logic [NODE_COUNT-1:0] node_power_on,
+
+    // scan chains and clock gates
+    output logic [NODE_COUNT-1:0][ChainCount-1:0] scan_si,
+    input  logic [NODE_COUNT-1:0][ChainCount-1:0] scan_so,
+    output logic [NODE_COUNT-1:0]                 scan_en,
+    output logic [NODE_COUNT-1:0]                 cg_en,
+
+    // memories
+    output enf_mem_req_t    [NODE_COUNT-1:0][MemPerNode-1:0]                   mem_req,
+    input  logic            [NODE_COUNT-1:0][MemPerNode-1:0][MemDataWidth-1:0] mem_rdata,
+    input  enf_mem_desc_t   [NODE_COUNT-1:0][MemPerNode-1:0]                   mem_desc,
+    output enf_repair_reg_t [NODE_COUNT-1:0][MemPerNode-1:0]                   mem_repair,
+
+    // efuse macro
+    output logic                     fuse_read_en,
+    output logic                     fuse_program_en,
+    output logic [FuseAddrWidth-1:0] fuse_addr,
+    output logic [ FuseBitWidth-1:0] fuse_bit,
+    input  logic                     fuse_read_valid,
+    input  logic [    WordWidth-1:0] fuse_read_data
+);
+
+  logic                                        core_rst_n;
+
+  enf_ring_word_t                              ring_word                 [NODE_COUNT+1];
+
+  enf_port_word_t                              tap_ingress_word;
+  logic                                        ingress_tap_ready;
+  logic                                        tap_ingress_abort;
+  enf_port_word_t                              axis_ingress_word;
+  logic                                        ingress_axis_ready;
+  logic                                        axis_ingress_credit;
+  enf_port_word_t                              egress_axis_word;
+  logic                                        axis_egress_ready;
+
+  logic                [CounterWidth-1:0]      regs_ingress_release_time;
+  logic                [CounterWidth-1:0]      regs_ingress_stall_limit;
+  logic                                        regs_ingress_lock_valid;
+  enf_owner_e                                  regs_ingress_lock_owner;
+  logic                                        regs_ingress_clear_errors;
+  logic                [  NODE_COUNT-1:0]      regs_node_enable;
+  logic                [   WordWidth-1:0]      fuse_ingress_status;
+  logic                [   WordWidth-1:0]      sched_ingress_status;
+
+  enf_owner_e                                  ingress_regs_owner;
+  enf_ingress_errors_t                         ingress_regs_errors;
+  enf_ctrl_cmd_t                               ingress_fuse_command;
+
+  enf_ctrl_word_t                              ctrl_word                 [NODE_COUNT+1];
+
+  logic                [  NODE_COUNT-1:0][2:0] node_sched_request;
+  logic                [  NODE_COUNT-1:0][2:0] sched_node_grant;
+  logic                [  NODE_COUNT-1:0]      node_regs_irq;
+
+  // core reset
+  enf_reset_sync u_core_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(core_rst_n)
+  );
+
+  // ingress
+  enf_ingress #(
+      .NODE_COUNT (NODE_COUNT),
+      .ENABLE_AXIS(ENABLE_AXIS)
+  ) u_ingress (
+      .clk                      (clk),
+      .rst_n                    (core_rst_n),
+      .tp_in_valid              (tp_in_valid),
+      .tp_in_data               (tp_in_data),
+      .tap_ingress_word         (tap_ingress_word),
+      .ingress_tap_ready        (ingress_tap_ready),
+      .tap_ingress_abort        (tap_ingress_abort),
+      .axis_ingress_word        (axis_ingress_word),
+      .ingress_axis_ready       (ingress_axis_ready),
+      .axis_ingress_credit      (axis_ingress_credit),
+      .regs_ingress_release_time(regs_ingress_release_time),
+      .regs_ingress_stall_limit (regs_ingress_stall_limit),
+      .regs_ingress_lock_valid  (regs_ingress_lock_valid),
+      .regs_ingress_lock_owner  (regs_ingress_lock_owner),
+      .regs_ingress_clear_errors(regs_ingress_clear_errors),
+      .fuse_ingress_status      (fuse_ingress_status),
+      .sched_ingress_status     (sched_ingress_status),
+      .ingress_ring_word        (ring_word[0]),
+      .ingress_regs_owner       (ingress_regs_owner),
+      .ingress_regs_errors      (ingress_regs_errors),
+      .ingress_fuse_command     (ingress_fuse_command)
+  );
+
+  // ring
+  for (genvar node = 0; node < NODE_COUNT; node++) begin : g_node
+    enf_node #(
+        .ENABLE_COMPARE(ENABLE_COMPARE),
+        .ENABLE_BIRA   (ENABLE_BIRA)
+    ) u_node (
+        .clk               (clk),
+        .rst_n             (core_rst_n),
+        .node_id           (NodeIdWidth'(node)),
+        .node_power_on     (node_power_on[node]),
+        .regs_node_enable  (regs_node_enable[node]),
+        .ring_in_word      (ring_word[node]),
+        .ring_out_word     (ring_word[node+1]),
+        .ctrl_in_word      (ctrl_word[node]),
+        .ctrl_out_word     (ctrl_word[node+1]),
+        .node_sched_request(node_sched_request[node]),
+        .sched_node_grant  (sched_node_grant[node]),
+        .node_regs_irq     (node_regs_irq[node]),
+        .scan_si           (scan_si[node]),
+        .scan_so           (scan_so[node]),
+        .scan_en           (scan_en[node]),
+        .cg_en             (cg_en[node]),
+        .mem_req           (mem_req[node]),
+        .mem_rdata         (mem_rdata[node]),
+        .mem_desc          (mem_desc[node]),
+        .mem_repair        (mem_repair[node])
+    );
+  end
+
+  // egress
+  enf_egress u_egress (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .ring_egress_word (ring_word[NODE_COUNT]),
+      .tp_out_valid     (tp_out_valid),
+      .tp_out_data      (tp_out_data),
+      .egress_axis_word (egress_axis_word),
+      .axis_egress_ready(axis_egress_ready)
+  );
+
+  // tap bridge, not yet built
+  assign tdo = 1'b0;
+  assign tdo_en = 1'b0;
+  assign tap_ingress_word = '0;
+  assign tap_ingress_abort = 1'b0;
+
+  // axi4-stream port, not yet built
+  assign axis_ingress_word = '0;
+  assign axis_in_tready = 1'b0;
+  assign axis_ingress_credit = 1'b0;
+  assign axis_egress_ready = 1'b1;
+  assign axis_out_tvalid = 1'b0;
+  assign axis_out_tdata = '0;
+  assign axis_out_tlast = 1'b0;
+
+  // register block and test scheduler, not yet built
+  assign regs_ingress_release_time = ReleaseTimeReset;
+  assign regs_ingress_stall_limit = StallLimitReset;
+  assign regs_ingress_lock_valid = 1'b0;
+  assign regs_ingress_lock_owner = OWNER_NONE;
+  assign regs_ingress_clear_errors = 1'b0;
+  assign regs_node_enable = '1;
+  assign sched_ingress_status = '0;
+  assign sched_node_grant = '0;
+  assign ctrl_word[0] = '0;
+  assign apb_prdata = '0;
+  assign apb_pready = 1'b1;
+  assign apb_pslverr = 1'b1;
+  assign irq = 1'b0;
+
+  // fuse and repair distributor, not yet built
+  assign fuse_ingress_status = '0;
+  assign fuse_read_en = 1'b0;
+  assign fuse_program_en = 1'b0;
+  assign fuse_addr = '0;
+  assign fuse_bit = '0;
+
+endmodule
