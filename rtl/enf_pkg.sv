@@ -38,7 +38,7 @@ package enf_pkg;
   localparam int unsigned MarchElements = 8;
   localparam int unsigned MarchOpsPerElement = 4;
   localparam int unsigned CounterWidth = 16;
-  localparam int unsigned CtrlAddrWidth = 8;
+  localparam int unsigned CtrlAddrWidth = 7;
   localparam int unsigned ApbAddrWidth = 16;
 
   // packet lengths
