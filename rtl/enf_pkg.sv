@@ -60,6 +60,7 @@ package enf_pkg;
   localparam logic [7:0] UnavailableMarker = 8'h5A;
 
   // register reset values
+  localparam int unsigned IngressResetStages = 6;
   localparam logic [CounterWidth-1:0] ReleaseTimeReset = 16'd16;
   localparam logic [CounterWidth-1:0] StallLimitReset = 16'd1024;
 
@@ -134,9 +135,10 @@ package enf_pkg;
   } enf_ctrl_cmd_e;
 
   typedef enum logic [3:0] {
-    REPAIR_NOP         = 4'd0,
-    REPAIR_SOFT        = 4'd1,
-    REPAIR_CLEAR_STORE = 4'd2
+    REPAIR_NOP           = 4'd0,
+    REPAIR_SOFT          = 4'd1,
+    REPAIR_CLEAR_STORE   = 4'd2,
+    REPAIR_CLEAR_RESULTS = 4'd3
   } enf_repair_action_e;
 
   typedef enum logic [2:0] {
@@ -362,7 +364,8 @@ package enf_pkg;
 
   typedef struct packed {
     logic                     done;
-    logic [22:0]              reserved;
+    logic [14:0]              reserved;
+    logic [FuseAddrWidth-1:0] length_n;
     logic [FuseAddrWidth-1:0] length;
   } enf_fuse_block_header_t;
 
