@@ -1,0 +1,270 @@
+module enf_top_checker
+  import enf_pkg::*;
+#(
+    parameter int unsigned NODE_COUNT  = 64,
+    parameter bit          ENABLE_AXIS = 1'b1
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input enf_owner_e                     ingress_regs_owner,
+    input logic                           regs_ingress_lock_valid,
+    input enf_owner_e                     regs_ingress_lock_owner,
+    input logic                           tap_ingress_valid,
+    input logic                           ingress_tap_ready,
+    input logic                           axis_ingress_valid,
+    input logic                           ingress_axis_ready,
+    input enf_ring_word_t                 ring_head_word,
+    input enf_ring_word_t                 ring_tail_word,
+    input logic                           tp_out_valid,
+    input logic           [WordWidth-1:0] tp_out_data,
+    input logic                           egress_axis_valid
+);
+
+  // properties sample the reset synchronously, the design resets asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int unsigned OutputLatency = NODE_COUNT + 2;
+  localparam int unsigned SettleWidth = $clog2(OutputLatency + 1);
+
+  typedef struct packed {
+    logic                 valid;
+    enf_kind_e            kind;
+    logic                 trailer_ok;
+    enf_source_e          source;
+    logic                 returned;
+    logic [WordWidth-1:0] data;
+  } head_record_t;
+
+  logic                           reset_seen;
+  logic                           checks_off;
+  logic         [SettleWidth-1:0] settle_count_q;
+  logic                           ring_settled;
+  logic                           output_settled;
+
+  // only the return flag of the header is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  enf_header_t                    head_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           head_open_q;
+  logic                           head_return_q;
+  enf_source_e                    head_source_q;
+  head_record_t                   head_record;
+  head_record_t                   head_history_q  [OutputLatency];
+  // each tap of the history reads only some fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  head_record_t                   tail_expected;
+  head_record_t                   output_expected;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           output_to_tp;
+  logic                           output_to_axis;
+
+  // the first edges can come before any reset has been applied, so checks wait for one
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_n || !reset_seen;
+
+  // cycles since reset release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count_q <= '0;
+    end else if (!output_settled) begin
+      settle_count_q <= settle_count_q + 1'b1;
+    end
+  end
+
+  assign ring_settled = settle_count_q >= SettleWidth'(NODE_COUNT);
+  assign output_settled = settle_count_q == SettleWidth'(OutputLatency);
+
+  // framing at the head
+  assign head_header = enf_header_t'(ring_head_word.data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_open_q   <= 1'b0;
+      head_return_q <= 1'b0;
+      head_source_q <= SRC_TEST_PORT;
+    end else if (ring_head_word.valid && ring_head_word.kind == KIND_HEADER) begin
+      head_open_q   <= 1'b1;
+      head_return_q <= head_header.ret;
+      head_source_q <= ring_head_word.source;
+    end else if (ring_head_word.valid && ring_head_word.kind == KIND_TRAILER) begin
+      head_open_q   <= 1'b0;
+      head_return_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    head_record            = '0;
+    head_record.valid      = ring_head_word.valid;
+    head_record.kind       = ring_head_word.kind;
+    head_record.trailer_ok = ring_head_word.trailer_ok;
+    head_record.source     = ring_head_word.source;
+    head_record.data       = ring_head_word.data;
+    if (ring_head_word.valid && ring_head_word.kind == KIND_HEADER) begin
+      head_record.returned = head_header.ret;
+    end else if (ring_head_word.valid) begin
+      head_record.returned = head_return_q;
+    end
+  end
+
+  // head words, one entry per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned index = 0; index < OutputLatency; index++) begin
+        head_history_q[index] <= '0;
+      end
+    end else begin
+      head_history_q[0] <= head_record;
+      for (int unsigned index = 1; index < OutputLatency; index++) begin
+        head_history_q[index] <= head_history_q[index-1];
+      end
+    end
+  end
+
+  assign tail_expected = head_history_q[NODE_COUNT-1];
+  assign output_expected = head_history_q[OutputLatency-1];
+  assign output_to_tp    = output_expected.valid && output_expected.returned &&
+      (output_expected.source == SRC_TEST_PORT || output_expected.source == SRC_TAP);
+  assign output_to_axis  = output_expected.valid && output_expected.returned &&
+      output_expected.source == SRC_AXIS;
+
+  // ownership
+  a_owner_through_none :
+  assert property (@(posedge clk) disable iff (checks_off) ingress_regs_owner != $past(
+      ingress_regs_owner
+  ) && $past(
+      ingress_regs_owner
+  ) != OWNER_NONE |-> ingress_regs_owner == OWNER_NONE);
+
+  a_owner_lock :
+  assert property (@(posedge clk) disable iff (checks_off) ingress_regs_owner != $past(
+      ingress_regs_owner
+  ) && ingress_regs_owner != OWNER_NONE && $past(
+      regs_ingress_lock_valid
+  ) |-> ingress_regs_owner == $past(
+      regs_ingress_lock_owner
+  ));
+
+  a_one_port_transfers :
+  assert property (@(posedge clk) disable iff (checks_off)
+    !(tap_ingress_valid && ingress_tap_ready && axis_ingress_valid && ingress_axis_ready));
+
+  a_tap_ready_owner :
+  assert property (@(posedge clk) disable iff (checks_off)
+    ingress_tap_ready |-> ingress_regs_owner inside {OWNER_NONE, OWNER_TAP});
+
+  a_axis_ready_owner :
+  assert property (@(posedge clk) disable iff (checks_off)
+    ingress_axis_ready |-> ingress_regs_owner inside {OWNER_NONE, OWNER_AXIS});
+
+  if (!ENABLE_AXIS) begin : g_no_axis
+    a_axis_never_owns :
+    assert property (@(posedge clk) disable iff (checks_off) ingress_regs_owner != OWNER_AXIS);
+  end
+
+  // the head word passed the two ingress registers under its own port
+  a_head_source_owner :
+  assert property (@(posedge clk) disable iff (checks_off) ring_head_word.valid |-> owner_of_source(
+      ring_head_word.source
+  ) == ingress_regs_owner || owner_of_source(
+      ring_head_word.source
+  ) == $past(
+      ingress_regs_owner
+  ) || owner_of_source(
+      ring_head_word.source
+  ) == $past(
+      ingress_regs_owner, 2
+  ));
+
+  // framing at the head
+  a_head_word_legal :
+  assert property (@(posedge clk) disable iff (checks_off)
+    ring_head_word.valid |->
+    ring_head_word.kind != KIND_NONE && ring_head_word.source != SRC_RESERVED);
+
+  a_head_idle_zero :
+  assert property (@(posedge clk) disable iff (checks_off)
+    !ring_head_word.valid |-> ring_head_word == '0);
+
+  a_head_header_closed :
+  assert property (@(posedge clk) disable iff (checks_off)
+    ring_head_word.valid && ring_head_word.kind == KIND_HEADER |-> !head_open_q);
+
+  a_head_body_open :
+  assert property (@(posedge clk) disable iff (checks_off)
+    ring_head_word.valid && ring_head_word.kind != KIND_HEADER |->
+    head_open_q && ring_head_word.source == head_source_q);
+
+  // fixed hop latency, nothing lost or duplicated
+  a_ring_latency :
+  assert property (@(posedge clk) disable iff (checks_off)
+    ring_settled |->
+    ring_tail_word.valid == tail_expected.valid &&
+    ring_tail_word.kind == tail_expected.kind &&
+    ring_tail_word.source == tail_expected.source &&
+    ring_tail_word.trailer_ok == tail_expected.trailer_ok);
+
+  a_ring_header_kept :
+  assert property (@(posedge clk) disable iff (checks_off)
+    ring_settled && tail_expected.valid && tail_expected.kind == KIND_HEADER |->
+    ring_tail_word.data == tail_expected.data);
+
+  // egress output only from returned packets
+  a_tp_out_returned :
+  assert property (@(posedge clk) disable iff (checks_off)
+    output_settled && tp_out_valid |-> output_to_tp);
+
+  a_tp_out_complete :
+  assert property (@(posedge clk) disable iff (checks_off)
+    output_settled && output_to_tp |-> tp_out_valid);
+
+  a_tp_out_header :
+  assert property (@(posedge clk) disable iff (checks_off)
+    output_settled && output_to_tp && output_expected.kind == KIND_HEADER |->
+    tp_out_data == output_expected.data);
+
+  a_axis_out_returned :
+  assert property (@(posedge clk) disable iff (checks_off)
+    output_settled && egress_axis_valid |-> output_to_axis);
+
+  a_axis_out_complete :
+  assert property (@(posedge clk) disable iff (checks_off)
+    output_settled && output_to_axis |-> egress_axis_valid);
+
+  c_returned_header :
+  cover property (@(posedge clk) disable iff (checks_off)
+    output_settled && tp_out_valid && output_expected.kind == KIND_HEADER);
+
+  c_dropped_at_tail :
+  cover property (@(posedge clk) disable iff (checks_off)
+    ring_settled && ring_tail_word.valid && !tail_expected.returned);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind enf_top enf_top_checker #(
+    .NODE_COUNT (NODE_COUNT),
+    .ENABLE_AXIS(ENABLE_AXIS)
+) u_top_checker (
+    .clk                    (clk),
+    .rst_n                  (core_rst_n),
+    .ingress_regs_owner     (ingress_regs_owner),
+    .regs_ingress_lock_valid(regs_ingress_lock_valid),
+    .regs_ingress_lock_owner(regs_ingress_lock_owner),
+    .tap_ingress_valid      (tap_ingress_word.valid),
+    .ingress_tap_ready      (ingress_tap_ready),
+    .axis_ingress_valid     (axis_ingress_word.valid),
+    .ingress_axis_ready     (ingress_axis_ready),
+    .ring_head_word         (ring_word[0]),
+    .ring_tail_word         (ring_word[NODE_COUNT]),
+    .tp_out_valid           (tp_out_valid),
+    .tp_out_data            (tp_out_data),
+    .egress_axis_valid      (egress_axis_word.valid)
+);
