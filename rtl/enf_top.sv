@@ -74,6 +74,7 @@ module enf_top
 );
 
   logic                                        core_rst_n;
+  logic                                        ingress_rst_n;
 
   enf_ring_word_t                              ring_word                 [NODE_COUNT+1];
 
@@ -112,13 +113,23 @@ module enf_top
       .rst_sync_n(core_rst_n)
   );
 
+  // the ingress leaves reset four edges after the ring, when every powered partition is out of
+  // reset, so the first word sampled on a port reaches every node while it is available
+  enf_reset_sync #(
+      .STAGES(IngressResetStages)
+  ) u_ingress_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(ingress_rst_n)
+  );
+
   // ingress
   enf_ingress #(
       .NODE_COUNT (NODE_COUNT),
       .ENABLE_AXIS(ENABLE_AXIS)
   ) u_ingress (
       .clk                      (clk),
-      .rst_n                    (core_rst_n),
+      .rst_n                    (ingress_rst_n),
       .tp_in_valid              (tp_in_valid),
       .tp_in_data               (tp_in_data),
       .tap_ingress_word         (tap_ingress_word),

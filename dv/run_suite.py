@@ -1,0 +1,147 @@
+#!/usr/bin/env python3
+"""Run the simulation test suite and print one closing line of counts."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+import zlib
+
+STATUSES = ("pass", "known")
+FAIL_PATTERNS = (
+    re.compile(r"TEST FAILED"),
+    re.compile(r"%Error"),
+    re.compile(r"%Fatal"),
+    re.compile(r"Assertion failed", re.IGNORECASE),
+)
+
+
+def parse_suite(path):
+    tests = []
+    problems = []
+    names = set()
+    with open(path, encoding="utf-8") as suite:
+        for number, line in enumerate(suite, 1):
+            fields = line.split("#", 1)[0].split()
+            if not fields:
+                continue
+            if len(fields) < 3 or fields[2] not in STATUSES:
+                problems.append(f"{path}:{number}: expected '<name> <image> pass|known [plusargs]'")
+                continue
+            name, image, status = fields[:3]
+            if name in names:
+                problems.append(f"{path}:{number}: test {name} listed twice")
+                continue
+            names.add(name)
+            tests.append({"name": name, "image": image, "status": status, "plusargs": fields[3:]})
+    return tests, problems
+
+
+def seed_of(name):
+    # fixed per test name, and never zero, which would make Verilator pick a random seed
+    return zlib.crc32(name.encode()) % 2147483646 + 1
+
+
+def run_test(test, images, logs, timeout):
+    binary = os.path.join(images, test["image"], "sim")
+    log_path = os.path.join(logs, test["name"] + ".log")
+    if not os.access(binary, os.X_OK):
+        return "fail", f"image {test['image']} missing (build error?)", 0.0, None
+    plusargs = list(test["plusargs"])
+    if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
+        plusargs.append(f"+verilator+seed+{seed_of(test['name'])}")
+    command = [binary, "+verilator+rand+reset+2"] + plusargs
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout,
+                                    stdin=subprocess.DEVNULL, check=False)
+        except subprocess.TimeoutExpired:
+            return "timeout", f"no end after {timeout} s", time.monotonic() - start, log_path
+    elapsed = time.monotonic() - start
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        output = log.read()
+    if result.returncode < 0:
+        return "fail", f"killed by signal {-result.returncode}", elapsed, log_path
+    if result.returncode != 0:
+        return "fail", f"exit code {result.returncode}", elapsed, log_path
+    for pattern in FAIL_PATTERNS:
+        match = pattern.search(output)
+        if match:
+            line = output[match.start():].splitlines()[0].strip()
+            return "fail", line[:160], elapsed, log_path
+    if "TEST PASSED" not in output:
+        return "fail", "no TEST PASSED line", elapsed, log_path
+    return "pass", "", elapsed, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--suite", default="dv/tests/suite.txt")
+    parser.add_argument("--images", default="build/sim")
+    parser.add_argument("--logs", default="build/tests")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=float, default=600.0)
+    parser.add_argument("--only", action="append", default=[], help="run only this test")
+    parser.add_argument("--results", help="write name, status and outcome of each test here")
+    args = parser.parse_args()
+
+    if not os.path.isfile(args.suite):
+        print(f"FAIL  suite {args.suite} not found")
+        print("0 passed, 1 failed")
+        return 1
+    tests, problems = parse_suite(args.suite)
+    for problem in problems:
+        print(f"FAIL  {problem}")
+    if args.only:
+        unknown = sorted(set(args.only) - {test["name"] for test in tests})
+        for name in unknown:
+            problems.append(name)
+            print(f"FAIL  {name}: not in {args.suite}")
+        tests = [test for test in tests if test["name"] in args.only]
+    os.makedirs(args.logs, exist_ok=True)
+
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_test, test, args.images, args.logs, args.timeout): test
+                   for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            outcome, reason, elapsed, log_path = future.result()
+            outcomes[test["name"]] = (outcome, reason)
+            label = "PASS" if outcome == "pass" else "FAIL"
+            if test["status"] == "known":
+                label = "KNOWN"
+            detail = f"  {reason}" if reason else ""
+            where = f"  ({log_path})" if log_path and outcome != "pass" else ""
+            print(f"{label:5} {test['name']}  {elapsed:.1f} s{detail}{where}", flush=True)
+
+    passed = sum(1 for test in tests
+                 if test["status"] == "pass" and outcomes[test["name"]][0] == "pass")
+    failed = sum(1 for test in tests
+                 if test["status"] == "pass" and outcomes[test["name"]][0] != "pass")
+    failed += len(problems)
+    known = [test for test in tests if test["status"] == "known"]
+
+    if args.results:
+        with open(args.results, "w", encoding="utf-8") as results:
+            for test in tests:
+                outcome, reason = outcomes[test["name"]]
+                results.write(f"{test['name']}\t{test['status']}\t{outcome}\t{reason}\n")
+
+    if known:
+        listed = ", ".join(
+            f"{test['name']} ({'passed' if outcomes[test['name']][0] == 'pass' else 'failed'})"
+            for test in known)
+        print(f"known issues, not counted: {listed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
