@@ -1,0 +1,185 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+only faults that they could show with a failing case. Every finding below is
+fixed in Enif-PSN architecture or in Enif-PSN interface specification.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 33 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - In return mode on a shared slice, node 0 writes its unload bits over
+       the stimulus bits, node 1 shifts them in as its own stimulus, and the
+       tester sees only the unload of the last node.
+     - high
+     - Every node returns data in a return field of its own. CFG refuses a
+       return field that overlaps the node's own fields, and the
+       specification states the chip-wide rule for fields read downstream.
+     - not yet written
+   * - R2
+     - A bad trailer on the packet that loads pattern N and unloads N-1
+       marked only N invalid, so a real fail of N-1 was dropped. The compare
+       results of the last shift drained after the trailer and were counted
+       under the next packet.
+     - high
+     - Both the loaded and the unloaded pattern become invalid. Every result
+       carries the tag of the pattern whose shift produced it, and the
+       verdict is applied by tag.
+     - not yet written
+   * - R3
+     - The egress chose its output by the current owner. After ownership
+       moved, an AXI4-Stream status request left on the test port, its
+       credits never came back and the AXI4-Stream port hung. A test-port
+       return packet still on the ring overflowed the AXI4-Stream FIFO.
+     - high
+     - The ring word carries its source port, and the egress routes and
+       returns credits by source.
+     - top-level test ``top_source_routing``
+   * - R4
+     - A 64-word credit loop was shorter than the round trip of about 70
+       cycles, which capped AXI4-Stream throughput near 93 %. A TREADY held
+       low for lack of credit counted toward the stall limit and aborted the
+       packet.
+     - medium
+     - A 96-word FIFO with 96 credits. Only cycles in which the source offers
+       nothing count toward the release time and the stall limit.
+     - not yet written
+   * - R5
+     - A second MBIST session overwrote the new slots of the first, and a
+       retest after soft repair found nothing new, so a burn wrote nothing and
+       the repair was gone after the next boot.
+     - high
+     - A fused bit per repair-register slot. The result store gathers slots
+       until a burn or a clear, and a burn writes every slot that is not
+       fused. Pending slots cover new fails and applied slots do not.
+     - not yet written
+   * - R6
+     - A bad header dropped STREAM N and its capture, so STREAM N+1 unloaded
+       chains that still held the response of N-1 and reported false fails
+       under N. A tile power cycle did the same.
+     - high
+     - The prefix carries the unload index. The node holds the index of the
+       pattern in its chains with a valid bit and compares only on a match.
+       Otherwise it reports the pattern unobserved.
+     - not yet written
+   * - R7
+     - A burn stopped by a read-back mismatch left a partial record, which
+       loaded a wrong row or stopped every later load at its parity error.
+     - high
+     - Each burn is a block with a length and a done bit that is blown last,
+       and the loader skips a block without its done bit.
+     - not yet written
+   * - R8
+     - With four lanes requested and a cap of two, the node at the pointer was
+       never granted and strict round robin hung every node. A node disabled
+       by APB gave its grant back while its engine kept running, above the
+       cap.
+     - high
+     - The grant carries a lane count clipped to the cap. A disable or
+       power-off stops the engine first, and the grant returns only then.
+     - not yet written
+   * - R9
+     - The example configuration of the requirements (8-bit slice, 64 chains,
+       div 8, compare on) needed 192 bits a shift and got 64, so every node
+       refused it and the payload-efficiency run carried no data.
+     - high
+     - Expected and mask data come from fields of their own in the same
+       words, so the example uses 24 bits at div 8.
+     - not yet written
+   * - R10
+     - Measuring every target at full size in every build did not fit the CI
+       time. The payload run on 48 tiles with real shift arrays took 2.46
+       million cycles, and the BIRA target through March C- on the largest
+       memory took 819 million.
+     - medium
+     - Payload efficiency is measured once, on the default build in the
+       example configuration, with chain models as indexed buffers. Reduced
+       builds run at a small node count. The BIRA target runs at the BIRA
+       unit testbench with fail records in March order, and a few maps go
+       through the whole March path at the top.
+     - not yet written
+
+Second review
+=============
+
+A second review of the plan, under the same rules, found six more cases. Each
+is closed by a rule of Enif-PSN interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 9 35 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Rule in the specification
+     - Test
+   * - 1
+     - A middle segment of a pattern is lost to a header error or arrives with
+       a bad trailer. The later segments shift on, and the pattern commits
+       with part of its stimulus and expected data missing.
+     - high
+     - The second prefix word carries the segment's start shift. A pattern
+       commits, and the held valid bit is set, only when every segment from
+       the first arrived in sequence with a good trailer. Otherwise the
+       pattern is invalid and ``stream_error`` is set (section Pattern
+       validity).
+     - not yet written
+   * - 2
+     - A burn, a fuse load or a soft repair runs while an MBIST session is
+       allocating slots, or two such commands overlap, so slots that the BIRA
+       counted as free or taken change under it.
+     - high
+     - Repair commands queue in order, four deep. Each starts only when the
+       earlier commands and every MBIST session have finished, no session is
+       granted while one is queued or running, and a queue overflow is
+       counted and reported (section Command queue).
+     - not yet written
+   * - 3
+     - A STATUS frame right behind the last STREAM packet passes the node
+       before the verdict of the last shifts and the last log entries, and
+       the tester reads incomplete results as final.
+     - medium
+     - Every result of a STREAM packet settles within a fixed number of
+       cycles after its trailer, and the node status word has
+       ``results_pending`` while a result awaits its verdict or the log queue
+       is not empty (section Settling and results_pending).
+     - not yet written
+   * - 4
+     - A burned slot left the result store before it reached the repair
+       register as fused, so the next test saw it free and allocated it
+       again.
+     - high
+     - After a burn verifies, each burned slot is merged into its repair
+       register with its address and fused bit set, and only then removed
+       from the result store (section Analyze and burn).
+     - not yet written
+   * - 5
+     - The unrepairable flag sat with the BIRA results in the partition and
+       was lost over a power cycle, so a later burn wrote a partial repair
+       for the memory.
+     - high
+     - The flag is kept in the always-on part beside the repair register,
+       and a clear removes it only together with the memory's unfused slots
+       (section Result store).
+     - not yet written
+   * - 6
+     - A tile power-cycles during a scan run. Its results and configuration
+       are gone, and its status afterwards looks clean.
+     - high
+     - The always-on ``results_lost`` bit is set at power-off and reported
+       in every status word of the node until it is cleared (section
+       Partition power).
+     - top-level test ``top_power_cycle_lost``

@@ -1,0 +1,2412 @@
+================================
+Enif-PSN interface specification
+================================
+
+Design
+======
+
+Enif-PSN carries scan data, memory tests and repair commands from a tester or a
+boot processor to the partitions of a chip, and brings their results back.
+Packets enter at the head of a data ring from one of three ingress ports (the
+parallel test port, the AXI4-Stream port and the TAP bridge), pass every node
+with one register per hop and leave at the tail. Packets that carry the return
+flag go out through the egress. The ring never stalls, so a tester can drive
+the test port at full rate.
+
+Each node serves one partition. Its router, its control-ring stop and its
+repair registers are always on. Its scan host, capture controller, response
+comparator, MBIST engine with four lanes and the BIRA of each lane sit in the
+partition, which can be powered off. A second, narrower ring (the control ring)
+carries register accesses from the APB bridge and from the fuse and repair
+distributor to the nodes. A test scheduler at the head grants memory test
+sessions within a chip-wide cap.
+
+Scan chains, partition clock gates, SRAMs with their spare rows and columns and
+the eFuse macro are testbench models. This specification gives the timing that
+those models must present at their digital interfaces.
+
+This specification refines Enif-PSN architecture. Each place where it departs
+from the architecture says so and gives the reason, and the departures are
+collected at the end.
+
+Clocks
+------
+
+The core clock ``clk`` runs at 384 MHz and clocks everything except the TAP
+controller, the packet data register of the TAP bridge and the write side of
+its FIFO, which run on ``tck`` at up to 50 MHz. APB4 runs on ``clk``. Each
+domain has an active-low asynchronous reset (``rst_n`` and ``trst_n``) whose
+release is synchronized in its own domain.
+
+Cycle n is the ``clk`` period that follows rising edge n. A register loaded at
+edge n holds its value in cycle n, and a testbench samples it at edge n+1.
+Reserved fields of a packet must be zero wherever this specification says so.
+Reserved register bits read as zero and ignore writes.
+
+Parameters and sizes
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NODE_COUNT``
+     - 64
+     - Number of nodes, 1 to 64. Node k is the k-th hop after the head.
+   * - ``ENABLE_COMPARE``
+     - 1
+     - On-chip compare of unload data.
+   * - ``ENABLE_BIRA``
+     - 1
+     - Built-in redundancy analysis, result stores, analyze, burn and soft
+       repair.
+   * - ``ENABLE_AXIS``
+     - 1
+     - AXI4-Stream ingress and egress.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Size
+   * - Bus word
+     - 32 bits
+   * - Slice field
+     - 1 to 8 bits at any offset, per node
+   * - Scan chains per node
+     - 64, each up to 65,535 shifts long
+   * - Multicast groups
+     - 16
+   * - Memories per node
+     - 32, tested by up to 4 lanes at a time
+   * - Largest memory
+     - 4,096 words of 32 bits, 512 physical rows by 256 physical columns
+   * - Spares per memory
+     - 2 rows and 2 columns
+   * - Scan fail log, memory fail log
+     - 16 entries each, per node
+   * - BIRA fail CAM
+     - 8 entries per lane
+   * - eFuse array
+     - 256 words of 32 bits
+   * - TAP bridge FIFO
+     - 8 words
+   * - AXI4-Stream egress FIFO
+     - 96 words
+
+Ports
+=====
+
+Every port is synchronous to ``clk`` except where the table says otherwise.
+Per-node ports are arrays indexed by node, and memory ports are indexed by node
+and memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 20 48
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Core reset, asynchronous, active low.
+   * - ``tck``, ``trst_n``, ``tms``, ``tdi``
+     - in
+     - 1 each
+     - TAP clock, TAP reset (asynchronous, active low), mode select and data
+       in, all in the TCK domain.
+   * - ``tdo``, ``tdo_en``
+     - out
+     - 1 each
+     - TAP data out and its output enable, TCK domain.
+   * - ``tp_in_valid``, ``tp_in_data``
+     - in
+     - 1, 32
+     - Test port input. A word is presented when ``tp_in_valid`` is high and
+       is never stalled.
+   * - ``tp_out_valid``, ``tp_out_data``
+     - out
+     - 1, 32
+     - Test port output. ``tp_out_data`` is zero while ``tp_out_valid`` is
+       low.
+   * - ``axis_in_tvalid``, ``axis_in_tready``, ``axis_in_tdata``,
+       ``axis_in_tlast``
+     - in, out, in, in
+     - 1, 1, 32, 1
+     - AXI4-Stream ingress.
+   * - ``axis_out_tvalid``, ``axis_out_tready``, ``axis_out_tdata``,
+       ``axis_out_tlast``
+     - out, in, out, out
+     - 1, 1, 32, 1
+     - AXI4-Stream egress.
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr``,
+       ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - in
+     - 1, 1, 1, 16, 32, 4, 3
+     - APB4 requester signals.
+   * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 completer signals.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high, level.
+   * - ``node_power_on``
+     - in
+     - ``NODE_COUNT``
+     - Partition powered, asynchronous.
+   * - ``scan_si``
+     - out
+     - ``NODE_COUNT`` × 64
+     - Scan chain inputs.
+   * - ``scan_so``
+     - in
+     - ``NODE_COUNT`` × 64
+     - Scan chain outputs.
+   * - ``scan_en``, ``cg_en``
+     - out
+     - ``NODE_COUNT`` each
+     - Scan enable and partition clock-gate enable.
+   * - ``mem_req``
+     - out
+     - ``NODE_COUNT`` × 32 × 58
+     - Memory request (``enf_mem_req_t``).
+   * - ``mem_rdata``
+     - in
+     - ``NODE_COUNT`` × 32 × 32
+     - Memory read data.
+   * - ``mem_desc``
+     - in
+     - ``NODE_COUNT`` × 32 × 14
+     - Static memory descriptor (``enf_mem_desc_t``).
+   * - ``mem_repair``
+     - out
+     - ``NODE_COUNT`` × 32 × 38
+     - Repair register (``enf_repair_reg_t``).
+   * - ``fuse_read_en``, ``fuse_program_en``
+     - out
+     - 1 each
+     - eFuse read strobe and program pulse.
+   * - ``fuse_addr``, ``fuse_bit``
+     - out
+     - 8, 5
+     - eFuse word address and bit index.
+   * - ``fuse_read_valid``, ``fuse_read_data``
+     - in
+     - 1, 32
+     - eFuse read data and its strobe.
+
+The memory structures are packed with the first field listed at the most
+significant end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``rd_en``
+     - 57
+     - Read request.
+   * - ``rd_addr``
+     - 56:45
+     - Read word address.
+   * - ``wr_en``
+     - 44
+     - Write request.
+   * - ``wr_addr``
+     - 43:32
+     - Write word address.
+   * - ``wr_data``
+     - 31:0
+     - Write data. Bits at and above the data width are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Descriptor field
+     - Bits
+     - Meaning
+   * - ``present``
+     - 13
+     - A memory is connected.
+   * - ``two_port``
+     - 12
+     - One read and one write port. Otherwise a single port.
+   * - ``addr_bits``
+     - 11:8
+     - The memory has 2^addr_bits words.
+   * - ``column_mux_log2``
+     - 7:6
+     - Column mux of 1, 2, 4 or 8.
+   * - ``data_width_minus_one``
+     - 5:0
+     - Data width less one.
+
+A descriptor is valid when ``present`` is set, ``addr_bits`` is at most 12,
+``data_width_minus_one`` is at most 31, and ``addr_bits - column_mux_log2``
+lies between 0 and 9. A memory with an invalid descriptor is treated as absent.
+The descriptor must not change while the core is out of reset.
+
+The repair register layout is given in Repair registers.
+
+Data ring and packets
+=====================
+
+Ring word
+---------
+
+The data ring carries ``enf_ring_word_t``. Idle words (``valid`` low) have
+every other field zero, and nodes forward them unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 37
+     - A word is present.
+   * - ``kind``
+     - 36:35
+     - 1 header, 2 payload, 3 trailer. 0 only on idle words.
+   * - ``trailer_ok``
+     - 34
+     - On a trailer, high when the CRC was good and the packet complete. Zero
+       on every other word.
+   * - ``source``
+     - 33:32
+     - Port that sent the packet. 0 test port, 1 TAP bridge, 2 AXI4-Stream.
+       3 is never used.
+   * - ``data``
+     - 31:0
+     - Packet word.
+
+The ingress marks the kinds from the header length, so the nodes never count
+length. A packet can have idle words between its words.
+
+Packet format
+-------------
+
+A packet is a header word, ``length`` payload words and a trailer word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Header bits
+     - Field
+   * - 31:28
+     - Opcode.
+   * - 27:26
+     - Destination mode. 0 unicast, 1 group, 2 broadcast, 3 controller.
+   * - 25:20
+     - Node number (unicast, below ``NODE_COUNT``) or group number (group
+       mode, 0 to 15). Zero in broadcast and controller modes.
+   * - 19
+     - Return flag. The tail sends the packet to the egress instead of
+       dropping it.
+   * - 18:16
+     - Reserved, zero.
+   * - 15:0
+     - Payload length in words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 34 42
+
+   * - Opcode
+     - Name
+     - Destination modes
+     - Payload length
+   * - 1
+     - CFG
+     - unicast, group, broadcast
+     - 3
+   * - 2
+     - STREAM
+     - unicast, group, broadcast
+     - 2 to 65,535
+   * - 3
+     - CAPTURE
+     - unicast, group, broadcast
+     - 0
+   * - 4
+     - STATUS
+     - unicast, group, broadcast, controller
+     - 17 for unicast and controller, ``NODE_COUNT`` + 1 for group and
+       broadcast. The return flag must be set.
+   * - 5
+     - MBIST
+     - unicast, group, broadcast
+     - 10
+   * - 6
+     - REPAIR
+     - unicast, group, broadcast
+     - 1
+   * - 7
+     - CTRL
+     - controller
+     - 1
+
+Opcodes 0 and 8 to 15 are undefined. The return flag may be set on any opcode.
+CFG, CAPTURE, MBIST, REPAIR and CTRL packets act only when their trailer
+arrives with ``trailer_ok`` high.
+
+The trailer holds the CRC-32 that zlib's ``crc32`` returns over the header and
+the payload, each word taken as four bytes with the least significant byte
+first (reflected polynomial 0xEDB88320, initial value and final XOR
+0xFFFFFFFF). For example, a broadcast CAPTURE packet is the header 0x38000000
+followed by the trailer 0x09466782.
+
+Latency
+-------
+
+A word sampled on the test port at edge t is held by the ingress port register
+in cycle t, by the check register in cycle t+1 and by the hop register of node
+k in cycle t+k+2. A testbench that samples the node output ``ring_out_word`` of
+node k sees it at edge t+k+3, so ingress to node k takes exactly k+3 cycles.
+For the AXI4-Stream port and the TAP bridge, t is the edge at which the word
+transfers into the ingress. Testbench monitors may sample ``ring_out_word`` of
+every ``enf_node`` instance.
+
+The egress has two stages after the tail. With N for ``NODE_COUNT``, a word of
+a returned packet is held by the return filter in cycle t+N+2 and by the output
+register in cycle t+N+3, and the tester samples it on ``tp_out`` at edge t+N+4,
+which is 68 cycles at 64 nodes. A word of a returned AXI4-Stream packet is
+offered on ``axis_out`` with ``axis_out_tvalid`` high no later than cycle t+N+5
+when the egress FIFO holds no earlier word, so a ready sink takes it within 70
+cycles at 64 nodes. These latencies do not change when nodes are bypassed.
+
+Ingress
+-------
+
+Ownership
+~~~~~~~~~
+
+Exactly one of the test port, the TAP bridge and the AXI4-Stream port owns the
+data ring, or none. The owner is coded as 0 none, 1 test port, 2 TAP bridge and
+3 AXI4-Stream (``enf_owner_e``). With no owner, a port that presents a word is
+granted in that cycle, and the word is taken as the header of a packet. When
+several ports present a word in one cycle, the fixed priority is test port,
+then TAP bridge, then AXI4-Stream. While the ownership lock is set (register
+``CONTROL``), only the locked port can be granted, and a lock to owner 0 lets
+no port be granted. A change of the lock does not take the ring from the
+present owner and applies from the next grant.
+
+The owner keeps the ring until its source has been idle outside a packet for
+``RELEASE_TIME`` cycles (a value of 0 acts as 1). The ring has no owner from
+the next cycle. A source is idle in a cycle when it offers nothing, which means
+``tp_in_valid`` low, a TAP bridge word with ``valid`` low or ``axis_in_tvalid``
+low. A cycle in which the ingress holds ``axis_in_tready`` low while
+``axis_in_tvalid`` is high is never idle.
+
+Inside a packet, a source that has been idle for ``STALL_LIMIT`` consecutive
+cycles has its packet closed early (error 7). A value of 0 disables the limit.
+The TAP bridge delivers at most one word per 40 TCK periods, which is about 310
+cycles at 50 MHz, so software must keep the limit above the word interval of
+the TCK in use, or disable it, while the TAP bridge sends.
+
+Test-port words that arrive while another port owns the ring are dropped and
+counted one by one (error 10). The AXI4-Stream port waits with
+``axis_in_tready`` low, and the TAP bridge keeps its words in its FIFO.
+
+Test port
+~~~~~~~~~
+
+Every cycle with ``tp_in_valid`` high presents one word. Outside a packet the
+word is a header. The following words with ``tp_in_valid`` high are the payload
+and the trailer.
+
+AXI4-Stream ingress
+~~~~~~~~~~~~~~~~~~~
+
+A word transfers at a rising edge where ``axis_in_tvalid`` and
+``axis_in_tready`` are both high. ``axis_in_tlast`` must be high on the trailer
+and low on every other word. ``axis_in_tready`` may be low in the cycle in
+which the port is granted. After that, it is high while the port owns the ring,
+except that a word of a packet whose header has the return flag set waits while
+the ingress holds no egress credit. The ingress holds 96 credits after reset,
+spends one for every word of a returning AXI4-Stream packet that it admits
+(header, payload and trailer) and regains one for every word that leaves the
+AXI4-Stream egress FIFO. Words discarded after an error need no credit.
+
+TAP bridge words
+~~~~~~~~~~~~~~~~
+
+The TAP bridge presents the words of its FIFO in order, each with a ``last``
+bit that the host sets on the final word of a packet. A word transfers when the
+bridge offers it and the ingress is ready, which it is while the TAP bridge
+owns the ring. The ingress uses ``last`` only to find the end of a packet that
+it discards.
+
+Header and trailer checks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ingress checks every header in the check stage (defined opcode, a
+destination mode and node or group number that are legal for the opcode,
+reserved bits zero, a length that is legal for the opcode, and the return flag
+on STATUS). A header that fails never enters the ring. The ingress then
+discards the port's words until a cycle with ``tp_in_valid`` low (test port),
+through the word with ``axis_in_tlast`` high (AXI4-Stream) or through the word
+with ``last`` set (TAP bridge).
+
+The trailer always enters the ring. Its ``trailer_ok`` is high when the trailer
+equals the CRC over the header and payload as received. When a packet stops
+early (error 7, 8 or 9), the ingress closes it with a trailer whose
+``trailer_ok`` is low and whose data is zero. For error 8, the word with
+``axis_in_tlast`` high becomes that trailer. A header that carries
+``axis_in_tlast`` with a length above zero never enters the ring and is counted
+as error 8 with that header. For errors 7 and 9 the trailer takes the next cycle.
+After error 7 the remaining
+words of an AXI4-Stream packet are discarded through the word with
+``axis_in_tlast`` high, and those of a TAP packet through the word with
+``last`` set. The test port has been idle for the whole stall limit by then,
+so its next word is taken as a header. The error codes, their priority and
+their counters are given in Errors.
+
+Controller frames and commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ingress fills a controller STATUS frame as it passes the check stage (see
+Controller frame). A CTRL packet passes its command to the fuse and repair
+distributor when its trailer is good, and command 5 is carried out by the
+ingress itself in that cycle.
+
+Routing in the nodes
+--------------------
+
+On a header, node k takes the packet when the mode is unicast and the node
+number is k, when the mode is group and its membership mask has the group's bit
+set, and always in broadcast mode. Controller packets are taken by no node. A
+node delivers the header, payload and trailer of a packet that it takes to its
+partition while it is available (powered and enabled).
+
+A node never adds or removes a word. It replaces bits only in two places: its
+return field in STREAM payload words in return mode, and the words that it owns
+in STATUS frames. Every packet reaches the tail, where a packet without the
+return flag becomes idle words.
+
+A node is bypassed while its partition is powered off or it is disabled
+(register ``NODE_ENABLE``). A bypassed node keeps its hop register and forwards
+every word unchanged, except that it writes the unavailable word into the
+STATUS words that it would own. The exact switching times are given in Resets
+and power.
+
+Egress
+------
+
+The egress forwards the words of packets that have the return flag, one by one,
+and drops the others. It replaces each trailer by the CRC over the header and
+payload as they left the ring, inverted bitwise when ``trailer_ok`` was low, so
+the tester sees a bad CRC. It routes each packet by its ``source``. Packets
+from the test port and the TAP bridge leave on ``tp_out``, and packets from the
+AXI4-Stream port enter the AXI4-Stream egress FIFO and leave on ``axis_out``,
+with ``axis_out_tlast`` high on the trailer. A change of owner while packets
+are on the ring therefore sends none of them astray. The credits of the
+AXI4-Stream ingress keep the FIFO from overflowing however long
+``axis_out_tready`` stays low.
+
+Node configuration
+==================
+
+A CFG packet carries three payload words (``enf_cfg_t``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 20 58
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - W0
+     - 4:0
+     - ``stim_offset``
+     - Lowest bit of the stimulus field.
+   * - W0
+     - 8:5
+     - ``width``
+     - Field width, 1 to 8, shared by every field of the node.
+   * - W0
+     - 13:9
+     - ``exp_offset``
+     - Lowest bit of the expected field.
+   * - W0
+     - 18:14
+     - ``mask_offset``
+     - Lowest bit of the mask field.
+   * - W0
+     - 23:19
+     - ``ret_offset``
+     - Lowest bit of the return field.
+   * - W0
+     - 25:24
+     - ``mode``
+     - 0 off, 1 compare, 2 return, 3 load (stimulus only, unload discarded).
+   * - W0
+     - 31:26
+     - reserved
+     - Zero.
+   * - W1
+     - 15:0
+     - ``chain_length``
+     - Shifts per pattern, 1 to 65,535.
+   * - W1
+     - 22:16
+     - ``chain_count``
+     - Chains in use, 1 to 64. Chains from ``chain_count`` up are not driven.
+   * - W1
+     - 29:23
+     - ``div``
+     - Payload words per shift, 1 to 64.
+   * - W1
+     - 31:30
+     - reserved
+     - Zero.
+   * - W2
+     - 7:0
+     - ``se_settle``
+     - Scan-enable settle time in cycles.
+   * - W2
+     - 10:8
+     - ``pulse_count``
+     - Launch and capture pulses, 1 to 4.
+   * - W2
+     - 15:11
+     - ``pulse_spacing``
+     - Cycles from one pulse to the next, 1 to 31.
+   * - W2
+     - 31:16
+     - ``groups``
+     - Group membership mask. Bit g set makes the node a member of group g.
+
+A configuration with mode 0 is always legal, and its other fields are stored
+but not checked. Any other mode needs reserved bits zero, ``width`` 1 to 8,
+``chain_count`` 1 to 64, ``chain_length`` at least 1, ``div`` 1 to 64, ``div ×
+width`` at least ``chain_count``, ``pulse_count`` 1 to 4, ``pulse_spacing`` at
+least 1, and every field that the mode uses inside the word (offset plus width
+at most 32). Compare mode uses the stimulus, expected and mask fields, which
+must not overlap one another. Return mode uses the stimulus and return fields,
+which must not overlap. Load mode uses the stimulus field only. Fields that the
+mode does not use are ignored.
+
+A configuration that fails a check is refused. It is stored all the same and
+reads back on page 0 with ``config_error`` set, and the node neither shifts nor
+captures until a legal configuration commits. Its group membership applies.
+Across the chip the tester must keep every return field clear of every field
+that a node downstream reads, because the nodes do not check this.
+
+A CFG packet commits when its trailer is good. A configuration that commits
+with the trailer in the node's hop register in cycle t is in force for a header
+that reaches the node in cycle t+1. Software can also stage a configuration in
+the node registers ``CFG_STAGE0`` to ``CFG_STAGE2`` and commit it through
+``CFG_COMMIT``, with the same checks, and it is then in force for a header that
+reaches the node in the cycle after the commit write reached the node. The
+configuration is kept in the partition. Its reset value is all zero (mode 0, no
+group).
+
+Scan path
+=========
+
+STREAM packets
+--------------
+
+A STREAM payload starts with two prefix words, followed by shift data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 20 58
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - P0
+     - 11:0
+     - ``load_index``
+     - Index of the pattern that the packet loads.
+   * - P0
+     - 23:12
+     - ``unload_index``
+     - Index of the pattern whose response the packet unloads.
+   * - P0
+     - 24
+     - ``first_segment``
+     - The packet is the first segment of its pattern.
+   * - P0
+     - 25
+     - ``last_segment``
+     - The packet is the last segment of its pattern.
+   * - P0
+     - 26
+     - ``load_valid``
+     - The packet loads a pattern. Low in an unload-only final packet.
+   * - P0
+     - 27
+     - ``unload_valid``
+     - The packet unloads a pattern. Low in a load-only first pattern.
+   * - P0
+     - 31:28
+     - reserved
+     - Zero.
+   * - P1
+     - 15:0
+     - ``segment_start_shift``
+     - Shift number of the first shift in this packet.
+   * - P1
+     - 31:16
+     - reserved
+     - Zero.
+
+Nodes ignore the reserved prefix bits. The second prefix word departs from
+Enif-PSN architecture, section Packets, which gives a one-word prefix. It lets
+a node prove that every segment of a pattern arrived in order (see Pattern
+validity).
+
+A pattern can span several STREAM packets (segments), and its shifts are
+numbered from 0 across them. The shift-data word i of a segment belongs to
+shift ``segment_start_shift + i / div`` (integer division). Words at the end of
+a segment that do not fill a shift are ignored. Nodes that share a pattern of
+several segments must share ``div`` so that every segment ends on a shift
+boundary for each of them.
+
+Nodes with mode 0 or a refused configuration ignore STREAM and CAPTURE packets.
+Nodes in an MBIST session ignore them too, and report them as given in Pattern
+validity.
+
+Shifts
+------
+
+Each node takes its fields from the shift-data words and packs them lowest bit
+first into per-shift vectors. For shift s with words w0 to w(div-1), bit j of
+the stimulus vector (j below ``div × width``) is bit ``stim_offset + (j mod
+width)`` of word w(j / width). The expected and mask vectors are packed the
+same way from their own offsets. Chain i (below ``chain_count``) takes bit i of
+each vector, and the rest of the vector is ignored.
+
+The node shifts its chains for the first ``chain_length`` shifts of a pattern.
+Later shifts of the pattern are not shifted, and in return mode they carry
+returned data only. A shift's clock pulse comes at most two cycles after the
+cycle in which the word completing the shift is in the node's hop register.
+When shifting is not allowed in that cycle (see Capture), the pulse comes at
+most two cycles after shifting is allowed again.
+
+Chain and clock-gate interface
+------------------------------
+
+``scan_si``, ``scan_en`` and ``cg_en`` are register outputs. The testbench
+clock-gate model gives the partition one clock pulse for every cycle in which
+``cg_en`` is high, with its rising edge at the ``clk`` edge that ends that
+cycle. On a pulse with ``scan_en`` high every chain shifts by one bit, taking
+``scan_si[i]`` at its scan-in end. On a pulse with ``scan_en`` low the test
+core captures its response into the chains. ``scan_so[i]`` shows the bit at the
+scan-out end of chain i and changes only after a pulse. The unload bit of chain
+i for a shift is ``scan_so[i]`` before the shift's pulse.
+
+Each shift is one cycle with ``cg_en`` high, with the stimulus bits on
+``scan_si`` in that cycle. Outputs for chains from ``chain_count`` up are low.
+``scan_en`` is low in reset, with mode 0 or a refused configuration, and in the
+capture window. It is high otherwise.
+
+Compare mode
+------------
+
+In compare mode chain i fails at shift s when its mask bit is 1 and its unload
+bit differs from its expected bit. A shift that has at least one failing chain
+produces one sticky fail bit and one fail-log entry per failing chain. The node
+compares only the shifts of an observed pattern (see Pattern validity).
+
+Return mode
+-----------
+
+In return mode the node writes the unload bits of shift s into the return field
+of the words of shift s+R, where R is ``ceil(8 / div)`` (1 for ``div`` of 8 or
+more). Bit j of the unload vector (chain j for j below ``chain_count``, zero
+above) goes to bit ``ret_offset + (j mod width)`` of word w(j / width) of that
+shift. The tester pads each pattern with R shifts after the last one. The
+return field of the words of shifts 0 to R-1 of a pattern passes unchanged.
+
+This departs from Enif-PSN architecture, section Scan path, where returned data
+trails the stimulus by exactly one shift. The unload bits of a shift are known
+only after the previous shift's pulse, and with fewer than 8 words per shift
+the words of the next shift pass the node before that, so the lag is raised to
+at least 8 words.
+
+Load mode
+---------
+
+In load mode the node shifts the stimulus and discards the unload bits. It
+tracks patterns as in the other modes.
+
+Capture
+-------
+
+A CAPTURE packet with a good trailer makes every node that takes it run the
+capture sequence. Let T be the cycle in which the trailer is in the node's hop
+register, S the ``se_settle`` value, n the ``pulse_count`` and P the
+``pulse_spacing``. The sequence starts in cycle C = T+2. When an earlier shift
+still waits for its pulse at that time, C is the cycle after that pulse, and
+when an earlier capture sequence has not yet reached its cycle X, C is that
+cycle X. The sequence is exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cycles
+     - Outputs
+   * - C to C+S-1
+     - ``scan_en`` low, ``cg_en`` low.
+   * - C+S+i·P for i from 0 to n-1
+     - ``cg_en`` high (one pulse each), ``scan_en`` low.
+   * - Other cycles up to L+S, where L = C+S+(n-1)·P
+     - ``scan_en`` low, ``cg_en`` low.
+   * - From L+S+1
+     - ``scan_en`` high.
+   * - From X = L+2S+1
+     - Shifting is allowed again.
+
+From cycle T+1 to cycle X-1 the node can hold one complete shift that waits for
+shifting to resume. A shift-data word that is in the node's hop register in
+that window while a complete shift is already held is a capture overrun. The
+word is dropped and the node treats the packet that carries it as if its
+trailer were bad, sets ``capture_overrun``, and clears its held valid bit. A
+tester that leaves at least ``3·S + (n-1)·P`` cycles between a CAPTURE trailer
+and the next STREAM header at the ingress never causes an overrun. This is the
+minimum capture gap in words.
+
+A CAPTURE that arrives while a pattern awaits further segments ends that
+pattern as invalid and sets ``stream_error``, and the capture still runs.
+
+Pattern validity
+----------------
+
+Each node holds the index of the pattern that its chains contain (the held
+index) with a held valid bit, and a loaded flag. Reset, partition power-up, a
+STREAM segment with a bad trailer, a segment-sequence error and a capture
+overrun clear both bits. At a good last segment of a pattern whose
+``load_valid`` is set, the held index takes ``load_index`` and the loaded flag
+is set. When a capture sequence completes, the held valid bit takes the loaded
+flag and the loaded flag is cleared, so a capture of chains that were not
+loaded since the last capture leaves the held valid bit low.
+
+On the first segment of a pattern whose ``unload_valid`` is set, the pattern
+named by ``unload_index`` is observed when the held valid bit is set and the
+held index equals ``unload_index``. Otherwise the node appends ``unload_index``
+to its unobserved list and compares none of the pattern's shifts. The decision
+uses the held state that every earlier packet has left, including a capture
+sequence that is still running when the first segment arrives. On the first
+segment of every pattern the held valid bit is then cleared, because the shifts
+change the chains.
+
+A pattern commits only when every segment from the first arrived in sequence,
+each with a good trailer. A segment is in sequence when it is a first segment
+with ``segment_start_shift`` 0, or when it continues the pattern in progress
+with the same indices and valid flags and with ``segment_start_shift`` equal to
+the number of shifts received for the pattern so far. The last segment must
+also bring the pattern to at least ``chain_length`` shifts. A segment out of
+sequence sets ``stream_error``. A first segment that arrives while another
+pattern awaits further segments ends that pattern with a segment-sequence
+error. After a segment with a bad trailer the pattern ends, so its later
+segments are out of sequence.
+
+When a pattern fails, its ``load_index`` (when ``load_valid`` is set) and its
+``unload_index`` (when ``unload_valid`` is set) are appended to the invalid
+list, because a bad packet corrupts both the stimulus of the pattern that it
+loads and the expected and mask data of the pattern that it unloads. The same
+holds for a STREAM packet that an MBIST session makes the node ignore, which
+also sets ``stream_error``, and for a packet that is cut by the node becoming
+unavailable.
+
+Every compare result and fail-log entry carries the tag of the pattern whose
+shift produced it, and the pattern's verdict is applied by that tag, never by
+arrival time. The sticky fail bits of a committed pattern are set, and its log
+entries become valid. The sticky bits of a failed pattern are dropped, and its
+log entries stay with their invalid bit set. Pattern indices come from the
+prefix only, so no later result can take the index of an invalid pattern.
+
+The invalid and unobserved lists hold the first 8 indices appended since the
+last clear, duplicates included, and each has a count of appended indices that
+saturates at 15.
+
+Scan fail log
+-------------
+
+Fail-log entries are produced in shift order, and within a shift in order of
+increasing chain number. An entry takes the next log position when one is free,
+whatever its verdict will be, and otherwise it is dropped and counted in the
+fail-log overflow count, which saturates at 255. Entries become visible on
+pages 2 and 3 once their verdict is applied. The log queue writes one entry a
+cycle.
+
+Settling and results_pending
+----------------------------
+
+Every effect of a STREAM packet on a node (verdict, sticky bits, fail-log
+entries, lists and held state) is complete by the 32nd cycle after the cycle in
+which its trailer is in the node's hop register. This covers the compare
+pipeline and 16 log entries at one a cycle with margin. A STATUS header that
+reaches the node 32 cycles or more after the trailer of the last STREAM packet
+therefore reports every result of that packet. The ``results_pending`` bit of
+the node status word is set while any result of a packet awaits its verdict or
+the log queue is not empty, so a frame that follows more closely shows that it
+is incomplete. This departs from Enif-PSN architecture, section Data ring,
+which lets a STATUS frame follow a STREAM packet directly, because the verdict
+of the last shifts can be applied after the frame has passed.
+
+Status frames
+=============
+
+STATUS frames return node and block state. Every word that a frame shows is the
+value current when that word passes the node (or the check stage), and a writer
+replaces all 32 bits of a word that it owns. Words that nobody owns pass
+unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Frame
+     - Content
+   * - Unicast
+     - Word 0 is the page select. The addressed node fills words 1 to 16 with
+       the page. An unavailable addressed node writes the unavailable word
+       into all 16.
+   * - Group and broadcast summary
+     - Word 0 passes unchanged. Node k writes its node status word into word
+       k+1. In group mode a non-member available node leaves its word
+       unchanged. A bypassed node writes the unavailable word into its word
+       of every summary frame, because it cannot know its membership.
+   * - Controller
+     - Word 0 is the page select. The ingress fills words 1 to 16 in the
+       check stage. Only page 0 is defined, and other pages read as zero.
+
+The page select word has the page in bits 3:0 and ``clear_lost`` in bit 31.
+Bits 30:4 pass unchanged and are not checked. When a unicast frame with
+``clear_lost`` set has a good trailer and its node is available, the node
+clears its ``results_lost`` bit. The frame itself shows the value from before
+the clear.
+
+Node status word
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 5:0
+     - ``node_id``
+     - Node number.
+   * - 6
+     - ``available``
+     - 1.
+   * - 7
+     - ``results_lost``
+     - The partition has powered off since the bit was last cleared.
+   * - 8
+     - ``results_pending``
+     - A result awaits its verdict or the log queue is not empty.
+   * - 9
+     - ``config_valid``
+     - A legal configuration with a mode other than 0 is in force.
+   * - 10
+     - ``config_error``
+     - The last configuration committed was refused.
+   * - 11
+     - ``scan_fail``
+     - A sticky fail bit is set.
+   * - 12
+     - ``invalid_pattern``
+     - The invalid list is not empty.
+   * - 13
+     - ``unobserved_pattern``
+     - The unobserved list is not empty.
+   * - 14
+     - ``capture_overrun``
+     - A capture overrun occurred.
+   * - 15
+     - ``fail_log_overflow``
+     - The scan or the memory fail log dropped an entry.
+   * - 16
+     - ``mbist_busy``
+     - An MBIST packet was accepted and its session has not ended.
+   * - 17
+     - ``mbist_done``
+     - The session of the last accepted MBIST packet has ended.
+   * - 18
+     - ``mbist_fail``
+     - A memory test produced a fail record.
+   * - 19
+     - ``unrepairable``
+     - An unrepairable flag of the node is set.
+   * - 20
+     - ``repair_pending``
+     - A result store entry has a pending slot, or a repair register has an
+       enabled slot that is not fused.
+   * - 21
+     - ``stream_error``
+     - A segment-sequence error occurred, or a STREAM or CAPTURE packet was
+       ignored because of an MBIST session.
+   * - 23:22
+     - reserved
+     - Zero.
+   * - 31:24
+     - marker
+     - 0xA5.
+
+Bits 11 to 15, 18 and 21 stay set until the node's results are cleared (REPAIR
+action 3), and bit 17 until the next MBIST packet is accepted or the results
+are cleared. The unavailable word has ``node_id`` in bits 5:0, zero in bit 6,
+``results_lost`` in bit 7, zero in bits 23:8 and 0x5A in bits 31:24.
+
+Node pages
+----------
+
+A unicast frame carries one of 16 pages of the addressed node. Word numbers run
+from 1 to 16. Words that a table does not list are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Page
+     - Word
+     - Content
+   * - 0
+     - 1
+     - Node status word.
+   * - 0
+     - 2 to 4
+     - CFG W0 to W2 as stored.
+   * - 0
+     - 5
+     - Held index in bits 11:0, held valid bit in bit 12.
+   * - 0
+     - 6
+     - Enabled in bit 0, powered in bit 1.
+   * - 1
+     - 1, 2
+     - Sticky fail bits of chains 31:0 and of chains 63:32.
+   * - 1
+     - 3
+     - Number of entries on pages 2 and 3 in bits 4:0, fail-log overflow
+       count in bits 15:8.
+   * - 1
+     - 4
+     - Invalid-list count in bits 3:0, unobserved-list count in bits 7:4.
+   * - 1
+     - 5 to 8
+     - Invalid list, two indices a word (bits 11:0 then 27:16), oldest first.
+   * - 1
+     - 9 to 12
+     - Unobserved list, in the same format.
+   * - 2, 3
+     - 1 to 16
+     - Scan fail-log entries 0 to 7 (page 2) and 8 to 15 (page 3), two words
+       each. The first word has the shift number in bits 15:0, the chain in
+       bits 21:16, the invalid bit in bit 22 and the valid bit in bit 23. The
+       second word has the pattern index in bits 11:0.
+   * - 4
+     - 1
+     - MBIST state. Lanes requested in bits 2:0, lanes granted in bits 5:3,
+       busy in bit 6, done in bit 7, fail in bit 8, last command error code in
+       bits 12:9, command error count (saturating at 255) in bits 23:16.
+   * - 4
+     - 2
+     - Memory select mask of the last accepted MBIST packet.
+   * - 4
+     - 3
+     - Tested mask. Bit m is set when memory m completed a test.
+   * - 4
+     - 4
+     - Failed mask. Bit m is set when memory m produced a fail record.
+   * - 4
+     - 5
+     - Memory fail-log entry count in bits 4:0, memory fail-log overflow count
+       (saturating at 255) in bits 15:8.
+   * - 4
+     - 6
+     - MBIST W1 of the last accepted MBIST packet.
+   * - 5, 6
+     - 1 to 16
+     - Memory fail-log entries 0 to 7 (page 5) and 8 to 15 (page 6), two
+       words each, in the format below.
+   * - 7
+     - 1
+     - Repairable mask. Bit m is set when the last test of memory m failed
+       and ended repairable.
+   * - 7
+     - 2
+     - Unrepairable flags.
+   * - 7
+     - 3
+     - Pending mask. Bit m is set when the result store entry of memory m
+       has a pending slot.
+   * - 7
+     - 4
+     - Unfused mask. Bit m is set when the repair register of memory m has an
+       enabled slot that is not fused.
+   * - 8 to 11
+     - 1 to 16
+     - Repair registers. Memory 8·(p-8)+i of page p takes words 2i+1 and 2i+2
+       in the repair word pair format.
+   * - 12 to 15
+     - 1 to 16
+     - Result store entries. Memory 8·(p-12)+i of page p takes words 2i+1 and
+       2i+2 in the repair word pair format.
+
+A memory fail-log entry is two words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Word
+     - Bits
+     - Field
+   * - first
+     - 8:0
+     - Physical row.
+   * - first
+     - 13:9
+     - Memory.
+   * - first
+     - 14, 15
+     - First and second failing column valid.
+   * - first
+     - 16
+     - Three or more failing bits in the word.
+   * - first
+     - 19:17
+     - March element.
+   * - first
+     - 21:20
+     - Background (0 solid, 1 checkerboard, 2 row stripe, 3 column stripe).
+   * - first
+     - 31
+     - Entry valid.
+   * - second
+     - 7:0
+     - First failing physical column.
+   * - second
+     - 15:8
+     - Second failing physical column.
+   * - second
+     - 27:16
+     - Word address.
+
+The repair word pair describes the four slots of one memory. In the repair
+registers, ``enable`` marks an applied slot and ``fused`` a slot loaded from
+the fuses. In the result store, ``enable`` marks a pending slot and ``fused``
+is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Word
+     - Bits
+     - Field
+   * - rows
+     - 8:0, 9, 10
+     - Slot 0 (row 0) address, enable, fused.
+   * - rows
+     - 24:16, 25, 26
+     - Slot 1 (row 1) address, enable, fused.
+   * - rows
+     - 31
+     - Result store only. The last test of the memory failed and ended
+       repairable.
+   * - columns
+     - 7:0, 9, 10
+     - Slot 2 (column 0) address, enable, fused.
+   * - columns
+     - 23:16, 25, 26
+     - Slot 3 (column 1) address, enable, fused.
+   * - columns
+     - 31
+     - Unrepairable flag of the memory.
+
+Controller frame
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Word
+     - Content
+   * - 1
+     - CRC errors in bits 31:16, header errors in bits 15:0.
+   * - 2
+     - Ownership errors in bits 31:16, truncations in bits 15:0.
+   * - 3
+     - Framing errors in bits 15:0.
+   * - 4
+     - Last error code in bits 3:0, owner in bits 5:4, lock valid in bit 6,
+       lock owner in bits 8:7.
+   * - 5
+     - Header of the last error.
+   * - 6
+     - Fuse status word (register ``FUSE_STATUS``).
+   * - 7
+     - Scheduler status word (register ``BIST_STATUS``).
+   * - 8
+     - ``NODE_COUNT`` in bits 7:0, ``ENABLE_AXIS`` in bit 8.
+
+The ingress checks the CRC of a controller frame on the words as sent, and the
+egress regenerates it over the filled words.
+
+Memory test
+===========
+
+MBIST packets
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 20 58
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - W0
+     - 31:0
+     - memory select
+     - Bit m selects memory m.
+   * - W1
+     - 2:0
+     - lanes
+     - Lanes requested, 1 to 4.
+   * - W1
+     - 7:4
+     - backgrounds
+     - Bit 0 solid, bit 1 checkerboard, bit 2 row stripe, bit 3 column
+       stripe. At least one must be set.
+   * - W1
+     - 8
+     - order
+     - 0 fast row, 1 fast column.
+   * - W1
+     - 11:9
+     - algorithm
+     - 0 program, 1 March C-, 2 MATS+. Codes 3 to 7 are refused.
+   * - W1
+     - 15:12
+     - element count
+     - 1 to 8, used by algorithm 0 only.
+   * - W1
+     - 3, 31:16
+     - reserved
+     - Zero.
+   * - W2 to W9
+     - 1:0
+     - direction
+     - March element 0 to 7. 0 up, 1 down, 2 either (run as up). 3 is
+       refused.
+   * - W2 to W9
+     - 3:2
+     - operation count
+     - Operations in the element, less one.
+   * - W2 to W9
+     - 6:4, 9:7, 12:10, 15:13
+     - operations
+     - Operations 0 to 3 in order. 0 r0, 1 r1, 2 w0, 3 w1. Codes 4 to 7
+       are refused.
+   * - W2 to W9
+     - 31:16
+     - reserved
+     - Zero.
+
+Elements beyond the element count and operations beyond the operation count are
+ignored, and so are W2 to W9 and the element count when a built-in algorithm is
+chosen. March C- is the six elements ⇕(w0), ⇑(r0,w1), ⇑(r1,w0), ⇓(r0,w1),
+⇓(r1,w0), ⇕(r0), and MATS+ is ⇕(w0), ⇑(r0,w1), ⇓(r1,w0), where ⇕ runs up.
+
+A node accepts an MBIST packet with a good trailer when its fields are legal
+(every code defined, every count in range and reserved bits zero) and no scan
+pattern, capture sequence, MBIST session or repair action is in progress.
+Otherwise the packet is refused with a command error code (see Errors), and the
+node state does not change. Acceptance sets ``mbist_busy`` and clears
+``mbist_done``.
+
+Test sequence
+-------------
+
+The selected memories with valid descriptors are tested. When there are none,
+the session ends at once. Otherwise the node requests a session with
+``min(lanes, selected memories)`` lanes from the scheduler. With g lanes
+granted, lanes 0 to g-1 each take the next untested selected memory in order of
+increasing memory number whenever they are free, and the session ends when
+every selected memory has completed.
+
+A memory test runs the algorithm once for each selected background, in order of
+increasing background bit. Each element visits every address in the element's
+direction and applies its operations to that address in order. The engine
+starts one operation a cycle, on both single- and two-port memories.
+
+A memory of 2^a words with column mux 2^c has 2^(a-c) physical rows and ``width
+× 2^c`` physical columns. Address A lies in physical row ``A >> c``, and its
+data bit d lies in physical column ``d × 2^c + (A mod 2^c)``. In fast-column
+order the up direction visits addresses 0, 1, 2 and so on, so the column offset
+changes fastest. In fast-row order it visits, for each offset o from 0 to
+2^c-1, the rows 0 upward at address ``row × 2^c + o``. The down direction
+visits the same addresses in reverse.
+
+The background value of the cell in physical row r and physical column k is 0
+for solid, ``(r + k) mod 2`` for checkerboard, ``r mod 2`` for row stripe and
+``k mod 2`` for column stripe. A w0 writes the background into every bit of the
+word below the data width, a w1 writes its complement, and r0 and r1 expect the
+background and its complement.
+
+Memory interface
+----------------
+
+The testbench SRAM model takes at most one request a cycle on a single-port
+memory, where ``rd_en`` and ``wr_en`` are never high together. A two-port
+memory takes one read and one write a cycle. A write at edge e updates the word
+at that edge. A read at edge e returns its word on ``mem_rdata`` in cycle e, so
+it is sampled at edge e+1. A read and a write of one address at the same edge
+return the old word. Bits at and above the data width read as zero.
+
+The model applies the repair register of the memory to every access after the
+register changes. An enabled row slot replaces its physical row by a spare row,
+and an enabled column slot replaces its physical column by a spare column. When
+two row slots (or two column slots) name the same address, the higher slot
+wins. Spare cells can hold faults of their own.
+
+Collar and memory fail log
+--------------------------
+
+Each lane's collar compares every read word below the data width with the
+expected word at a fixed latency and sends one fail record a cycle to its BIRA.
+A record holds the physical row of the address, the lowest two failing physical
+columns with their valid bits, and a flag for three or more failing bits. The
+same records go to the node's memory fail log, which takes the records of one
+cycle in lane order while it has room and counts the others in its overflow
+count.
+
+A memory's test completes when all its backgrounds have run. It then sets the
+memory's bit in the tested mask, and a memory with at least one fail record
+sets its bit in the failed mask and sets ``mbist_fail``.
+
+Test scheduler
+--------------
+
+Each node has a 3-bit request to the scheduler and a 3-bit grant from it, each
+holding a lane count with 0 meaning none. A node raises its request when it
+starts a session and holds it until its engine has stopped, and then lowers it
+to 0. The grant holds the granted lane count, ``min(request, cap)``, until the
+request falls, and drops to 0 in the next cycle, which frees its lanes. A node
+raises a new request only while its grant is 0.
+
+The scheduler keeps a round-robin pointer to a node. In each cycle it looks at
+the first node at or after the pointer, in ring order with wrap-around, that
+requests without a grant. It grants that node when the lanes in use plus the
+new grant stay within the cap and no repair command is queued or running, and
+then moves the pointer to the following node. It never skips the node it looks
+at, so no node starves, and a request above the cap runs with its grant
+clipped. At most one grant is given a cycle. The cap is register ``BIST_CAP``,
+where a value of 0 acts as 1. Lowering the cap takes no grant back, and the new
+value applies to later grants.
+
+A node that is disabled or powers off stops its engine and lowers its request,
+and the lanes come back only then, so the chip never runs more memories at once
+than the cap. A session stopped by a disable leaves the memories that had not
+completed untested, discards their BIRA results and records command error 7.
+
+Repair
+======
+
+Repair registers
+----------------
+
+Each memory has a 38-bit repair register (``enf_repair_reg_t``) in the node's
+always-on part, driven on ``mem_repair``, with a fused bit for each slot beside
+it. The slots are numbered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 18 56
+
+   * - Slot
+     - Spare
+     - Bits
+     - Content
+   * - 0
+     - row 0
+     - 9, 8:0
+     - Enable, physical row.
+   * - 1
+     - row 1
+     - 19, 18:10
+     - Enable, physical row.
+   * - 2
+     - column 0
+     - 28, 27:20
+     - Enable, physical column.
+   * - 3
+     - column 1
+     - 37, 36:29
+     - Enable, physical column.
+
+A fused bit is set only by a merge from the fuses. A merge writes one slot
+(enable, address and fused bit) and leaves the other slots alone, and the later
+of two writes to one slot stands. Because the higher slot wins for the same
+address, the newest repair of a row or column takes effect.
+
+BIRA
+----
+
+One BIRA serves each lane. When a memory's test starts, the BIRA marks as taken
+every enabled slot of the memory's repair register and every pending slot of
+its result store entry. Register slots never cover a new fail, because the test
+ran with that repair applied, so a fail on a repaired row means that the spare
+itself is bad. Pending slots do cover new fails, because the test ran without
+them. The row slots that are not taken are the free row spares, and likewise
+for columns. Allocation always takes the lowest free slot of the needed kind
+(slot 0 before 1 and slot 2 before 3).
+
+The BIRA takes one fail record a cycle without pausing the test and handles it
+as follows:
+
+1. A record whose row a row spare allocated in this test or a pending row
+   slot already covers is dropped.
+2. A record with three or more failing bits makes its row must-repair.
+3. Otherwise each failing cell is dropped when its column is covered by a
+   column spare allocated in this test or a pending column slot, or when the
+   fail CAM already holds it. When the distinct failing columns of the row,
+   counting CAM entries and the remaining cells, exceed the free column
+   spares, the row becomes must-repair.
+4. For each remaining cell, in column order, when the distinct failing rows
+   of its column, counting CAM entries and this cell, exceed the free row
+   spares, the column becomes must-repair.
+5. The cells that are left enter the CAM in arrival order.
+
+A must-repair row or column takes a spare at once and removes the CAM entries
+and the cells of the record that it covers. A must-repair without a free spare
+of its kind, or a ninth CAM entry, makes the memory unrepairable, and the BIRA
+ignores its later records.
+
+When the memory's test completes, the final allocation covers the CAM entries
+with the remaining free spares. It tries every order of the free spares, in
+lexicographic priority with a row before a column (for two rows and two columns
+the six orders RRCC, RCRC, RCCR, CRRC, CRCR, CCRR). Each order walks the CAM in
+arrival order and covers the first uncovered entry with its next spare, a row
+spare covering the entry's row and a column spare its column. The first order
+that covers every entry is used, and the spares that it uses take the lowest
+free slots in the order of use. When no order covers every entry, the memory is
+unrepairable. The search is exhaustive over the CAM.
+
+Result store
+------------
+
+Each node has a result store in its partition with one entry per memory. At the
+end of a memory's test, a result that is repairable adds its new slots to the
+entry as pending slots, and an unrepairable result sets the memory's
+unrepairable flag and adds nothing, so nothing partial can be burned for it.
+The entry's repairable bit is set when the test failed and ended repairable,
+and cleared otherwise. The entries gather slots across tests until a burn, a
+soft repair or a clear removes them. A partition power-off loses the result
+store, and ``results_lost`` reports it.
+
+The unrepairable flag is kept in the always-on part beside the repair register,
+and only REPAIR action 2 and a core reset clear it. This departs from Enif-PSN
+architecture, section Memory test and repair, which keeps the flag with the
+BIRA results in the partition, where a power cycle would lose it and a later
+burn could write a partial repair for the memory.
+
+REPAIR actions
+--------------
+
+A REPAIR packet carries the action code in bits 3:0 of its payload word, and
+bits 31:4 are reserved and zero. Each node that takes the packet carries the
+action out when the trailer is good. The node register ``ACTION`` starts the
+same actions from APB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Action
+     - Effect
+   * - 0
+     - none
+     - Nothing.
+   * - 1
+     - soft repair
+     - For every memory without an unrepairable flag, merges each pending
+       slot of its result store entry into its repair register with the
+       fused bit clear, then removes it from the entry.
+   * - 2
+     - clear BIRA state
+     - Clears the result store, the unrepairable flags and every enabled
+       slot that is not fused, for every memory of the node. A flag is thus
+       removed only together with the memory's unfused slots.
+   * - 3
+     - clear results
+     - Clears the sticky fail bits, the scan fail log and its overflow count,
+       the invalid and unobserved lists, ``capture_overrun``,
+       ``stream_error``, the memory fail log and its overflow count, the
+       tested and failed masks, ``mbist_fail`` and ``mbist_done``.
+
+A node refuses an action while an MBIST session or another action is in
+progress, and refuses codes 4 to 15 and a reserved bit that is set. A refusal
+records a command error code. Action 3 acts on state whose verdict is known, so
+it must follow the last STREAM trailer by the settle time given in Settling and
+results_pending.
+
+Fuses and repair commands
+=========================
+
+Fuse array
+----------
+
+Every word of the eFuse array reads as zero before programming. A bit can only
+be blown from 0 to 1. Each burn appends one block of a header word and its
+record words. A header word of zero marks the end of the used array.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Header bits
+     - Field
+   * - 7:0
+     - Length, the number of record words that follow.
+   * - 15:8
+     - Bitwise complement of the length.
+   * - 30:16
+     - Zero.
+   * - 31
+     - Done. Blown last, after every word of the block read back correctly.
+
+A non-zero header whose bits 15:8 do not hold the complement of bits 7:0, or
+whose bits 30:16 are not zero, cannot be walked past. The complement detects a
+length bit that failed to blow, which would otherwise send the loader into the
+middle of the block. This refines Enif-PSN architecture, section Memory test
+and repair.
+
+The record words form one bit stream, in which stream bit b is bit ``b mod 32``
+of record word ``b / 32``. Records follow one another without gaps, and the
+bits after the last record are zero. A record has these fields, in stream
+order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - slot mask
+     - 4
+     - Bit s is set for each slot s that the record holds.
+   * - memory
+     - 11
+     - Node in the upper 6 bits and memory in the lower 5.
+   * - row 0
+     - 9
+     - Present when mask bit 0 is set.
+   * - row 1
+     - 9
+     - Present when mask bit 1 is set.
+   * - column 0
+     - 8
+     - Present when mask bit 2 is set.
+   * - column 1
+     - 8
+     - Present when mask bit 3 is set.
+   * - parity
+     - 1
+     - Makes the number of ones in the record even.
+
+The first 15 bits of a record form ``enf_fuse_record_head_t``. A record
+therefore takes 16 bits plus 9 for each row slot and 8 for each column slot. A
+slot mask of zero, or fewer than 16 bits left in the block, ends the block's
+records.
+
+Fuse load
+---------
+
+When the core leaves reset, the distributor walks the array from word 0. It
+reads each block header. A block with its done bit is read word by word, its
+records are parsed as the bits arrive, and each slot of a record goes to its
+node as a repair-slot merge with the fused bit set, so later blocks add to
+earlier ones. A block without its done bit is skipped by its length without
+being read. Records for a node at or above ``NODE_COUNT`` are ignored. The walk
+ends at a zero header or after word 255, and the word after the last block is
+the end of the array.
+
+A record with bad parity stops the merges with ``load_error``, and the slots
+already merged stay. The walk goes on over the block headers so that the end of
+the array is known. A header that cannot be walked past stops the load with
+``header_error``, and burns are refused until a later load finds no such
+header.
+
+With a read latency of at most 12 cycles and one read in flight, a full array
+takes at most 256 × 13 cycles plus the parse and control-ring tail, so the load
+is complete, with every merge applied to its repair register, within 4,096
+cycles of the core leaving reset. Register ``FUSE_LOAD_CYCLES`` reports the
+cycles that the last load took.
+
+Command queue
+-------------
+
+Repair commands come from CTRL packets and from register ``COMMAND``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Code
+     - Command
+     - Action
+   * - 0
+     - none
+     - Nothing.
+   * - 1
+     - repair analyze
+     - Reads every available node and updates ``ANALYZE0`` to ``ANALYZE2``.
+   * - 2
+     - repair burn
+     - Analyzes, then burns one block.
+   * - 3
+     - repair load src=fuse
+     - Broadcasts a clear of the fused slots, then loads the array.
+   * - 4
+     - repair load src=bira
+     - Broadcasts REPAIR action 1 (soft repair) to every node.
+   * - 5
+     - clear errors
+     - Clears the ingress error counters and the last error at once.
+
+Commands 1 to 4 are repair commands. They wait in a queue of four, in order of
+arrival, and the fuse load after reset counts as a repair command that runs
+ahead of them. A repair command starts when every earlier command has finished
+and no MBIST session holds a grant. While a repair command is queued or running
+the scheduler grants no session. Enif-PSN architecture, section Memory test and
+repair, does not order these commands against MBIST. They are ordered here
+because a burn, a load or a soft repair that ran during a test would change
+slots that the BIRA has counted as taken or free. A repair command that finds
+the queue full is dropped and counted as a queue overflow, and codes 6 to 15
+(or a set reserved bit in a CTRL payload) are counted as undefined commands.
+Command 5 does not enter the queue.
+
+Analyze and burn
+----------------
+
+Analyze reads the result store entries, the repair registers and the
+unrepairable flags of every node over the control ring. A node that answers
+with an error is skipped and counted. A memory needs repair when it has no
+unrepairable flag and has slots not yet fused, which are the pending slots of
+its result store entry and the enabled unfused slots of its repair register.
+Its record holds all of them. Analyze reports the memories that need repair,
+the unrepairable memories, the record bits, the words that the block would take
+(one header word plus the record words, or 0 when there is nothing to burn) and
+the free words after the end of the array.
+
+A burn writes one block at the end of the array, with a record for every memory
+that needs repair, in order of node and then memory. It writes nothing when
+there is nothing to burn, when the block does not fit (the end of the array
+plus the block's words exceeds 256), or when a header cannot be walked past. It
+programs the header word with its length and complement and the done bit clear,
+then the record words in address order. It reads each word back after
+programming it and compares it with the intended word. Last it programs the
+done bit and reads the header back. A mismatch stops the burn with
+``burn_error``, and the done bit is then never blown, so the loader skips the
+block. The end of the array moves past the block in either case.
+
+After a burn verifies, every burned slot is merged into its repair register
+with its address and fused bit set, and only then is it removed from the result
+store (node register ``STORE_REMOVE``). A burned slot can thus never look free
+to a later test. This orders the step that Enif-PSN architecture, section
+Memory test and repair, gives as marking the slots fused.
+
+A run-time load (command 3) first broadcasts a clear of every fused slot (node
+register ``REPAIR_CLEAR``) and then walks the array as after reset. Unfused
+slots and unrepairable flags stay, so the load loses no soft repair.
+
+eFuse macro interface
+---------------------
+
+A read is ``fuse_read_en`` high for one cycle with ``fuse_addr``. The model
+answers with ``fuse_read_valid`` high for one cycle and the word on
+``fuse_read_data`` between 1 and 12 cycles later, and the distributor keeps at
+most one read in flight. A program pulse is ``fuse_program_en`` high for the
+number of cycles in ``FUSE_PULSE``, with ``fuse_addr`` and ``fuse_bit`` stable
+throughout, followed by at least one cycle low. The model blows the bit at the
+end of the pulse unless the testbench has marked it as stuck. Reads and pulses
+never overlap, each pulse blows one bit, and every programmed word is read back
+before the next word is programmed.
+
+Control ring and node registers
+===============================
+
+Control ring
+------------
+
+The control ring is internal to the block. It carries ``enf_ctrl_word_t`` with
+one register per node and returns to its master at the head. Its operations are
+read, write, broadcast write (every node, node number ignored) and repair-slot
+merge. Accesses complete in order, and one can start every cycle. Every access
+returns an error bit, and a read also returns data. The error bit of a
+broadcast is set when any node answered with an error. A merge carries the slot
+in address bits 6:5 and the memory in bits 4:0, and the slot's address, enable
+and fused bit in data bits 8:0, 9 and 10.
+
+The APB bridge and the fuse and repair distributor share the master. The
+distributor starts at most one access every other cycle. When both have an
+access in one cycle, the distributor's access enters first and the APB access
+in the next cycle. Because accesses pass every node in the order they enter,
+the later one acts later at every node.
+
+Node registers
+--------------
+
+Every node has 128 word registers. Registers in the always-on part (on in the
+table) answer while the partition is off, and those in the partition (part)
+then answer with the error bit. An unmapped address answers with the error bit.
+Writes to read-only registers are ignored, and write-only registers read as
+zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 8 54
+
+   * - Address
+     - Name
+     - Part
+     - Access
+     - Content
+   * - 0x00
+     - ``INFO``
+     - on
+     - RO, W1C
+     - Node number in bits 5:0, powered in bit 6, enabled in bit 7, available
+       in bit 8, ``results_lost`` in bit 9 (write 1 to clear).
+   * - 0x01
+     - ``STATUS``
+     - on
+     - RO
+     - Node status word, or the unavailable word while the node is
+       unavailable.
+   * - 0x02
+     - ``IRQ_STATUS``
+     - on
+     - W1C
+     - Node interrupt status (see Interrupts).
+   * - 0x03
+     - ``IRQ_ENABLE``
+     - on
+     - RW
+     - Node interrupt enables. Reset 0.
+   * - 0x04
+     - ``UNREPAIRABLE``
+     - on
+     - RO
+     - Unrepairable flags, bit m for memory m.
+   * - 0x05
+     - ``REPAIR_CLEAR``
+     - on
+     - WO
+     - Writing bit 0 as 1 clears every fused slot of the node (enable,
+       address and fused bit).
+   * - 0x08 to 0x0A
+     - ``CFG_STAGE0`` to ``CFG_STAGE2``
+     - part
+     - RW
+     - Staged CFG W0 to W2. Reset 0.
+   * - 0x0B
+     - ``CFG_COMMIT``
+     - part
+     - WO
+     - Writing bit 0 as 1 commits the staged configuration.
+   * - 0x0C
+     - ``ACTION``
+     - part
+     - WO
+     - Bits 3:0 start a REPAIR action.
+   * - 0x0D
+     - ``STORE_REMOVE``
+     - part
+     - WO
+     - Removes the pending slots in the mask of bits 11:8 from the result
+       store entry of memory bits 4:0.
+   * - 0x10 to 0x1F
+     - ``PAGE``
+     - part
+     - RO
+     - Word 0x10+i returns word i+1 of the page whose number the read access
+       carries in its data bits 3:0.
+   * - 0x40 to 0x7F
+     - ``REPAIR``
+     - on
+     - RO
+     - Repair registers. Memory m has its rows word at 0x40+2m and its
+       columns word at 0x41+2m, in the repair word pair format. Bit 31 of the
+       columns word is the unrepairable flag.
+
+APB registers
+=============
+
+The APB4 completer decodes ``apb_paddr[15]``. With bit 15 low the address
+selects a block register, and with bit 15 high it selects node register
+``apb_paddr[8:2]`` of node ``apb_paddr[14:9]`` through the control ring. Bits
+1:0 of the address, ``apb_pstrb`` and ``apb_pprot`` are ignored, and every
+write writes all 32 bits.
+
+Block registers complete without wait states. An address in the block space
+that the table does not list completes with ``apb_pslverr`` high and read data
+zero. A node-window access to a node at or above ``NODE_COUNT`` completes at
+once with ``apb_pslverr`` high. Any other node-window access holds
+``apb_pready`` low until its control-ring access returns, which takes at most
+``NODE_COUNT`` + 8 cycles from its first access cycle while the distributor
+starts no access, and ``apb_pslverr`` then reflects the error bit. A read of
+register ``PAGE`` uses the page in register ``NODE_PAGE``.
+
+Block register map
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ``ID``
+     - RO
+     - build
+     - ``NODE_COUNT`` in bits 7:0, ``ENABLE_COMPARE`` in bit 8,
+       ``ENABLE_BIRA`` in bit 9, ``ENABLE_AXIS`` in bit 10, 0x454E in bits
+       31:16.
+   * - 0x004
+     - ``CONTROL``
+     - RW
+     - 0x0
+     - Ownership lock valid in bit 0, lock owner in bits 2:1.
+   * - 0x008
+     - ``RELEASE_TIME``
+     - RW
+     - 0x10
+     - Release time in cycles, bits 15:0.
+   * - 0x00C
+     - ``STALL_LIMIT``
+     - RW
+     - 0x400
+     - Stall limit in cycles, bits 15:0.
+   * - 0x010
+     - ``OWNER``
+     - RO
+     - 0x0
+     - Current owner in bits 1:0.
+   * - 0x014
+     - ``ERRORS0``
+     - RO
+     - 0x0
+     - CRC errors in bits 31:16, header errors in bits 15:0.
+   * - 0x018
+     - ``ERRORS1``
+     - RO
+     - 0x0
+     - Ownership errors in bits 31:16, truncations in bits 15:0.
+   * - 0x01C
+     - ``ERRORS2``
+     - RO
+     - 0x0
+     - Framing errors in bits 15:0.
+   * - 0x020
+     - ``LAST_ERROR``
+     - RO
+     - 0x0
+     - Last error code in bits 3:0.
+   * - 0x024
+     - ``LAST_ERROR_HEADER``
+     - RO
+     - 0x0
+     - Header of the packet of the last error, or the dropped word for an
+       ownership error.
+   * - 0x028
+     - ``ERROR_CLEAR``
+     - WO
+     - 0x0
+     - Writing bit 0 as 1 clears the ingress error counters and the last
+       error.
+   * - 0x030
+     - ``NODE_ENABLE0``
+     - RW
+     - 0xFFFFFFFF
+     - Enable of nodes 31 to 0.
+   * - 0x034
+     - ``NODE_ENABLE1``
+     - RW
+     - 0xFFFFFFFF
+     - Enable of nodes 63 to 32.
+   * - 0x038
+     - ``NODE_IRQ0``
+     - RO
+     - 0x0
+     - Interrupt line of nodes 31 to 0.
+   * - 0x03C
+     - ``NODE_IRQ1``
+     - RO
+     - 0x0
+     - Interrupt line of nodes 63 to 32.
+   * - 0x040
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x0
+     - Block interrupt status (see Interrupts).
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x0
+     - Block interrupt enables, same bits.
+   * - 0x050
+     - ``BIST_CAP``
+     - RW
+     - 0x8
+     - Chip-wide cap on memories under test, bits 8:0.
+   * - 0x054
+     - ``BIST_STATUS``
+     - RO
+     - 0x0
+     - Scheduler status word.
+   * - 0x060
+     - ``COMMAND``
+     - WO
+     - 0x0
+     - Bits 3:0 give a command code.
+   * - 0x064
+     - ``COMMAND_ERRORS``
+     - RO
+     - 0x0
+     - Undefined commands in bits 31:16, queue overflows in bits 15:0.
+   * - 0x070
+     - ``FUSE_STATUS``
+     - RO
+     - 0x0
+     - Fuse status word.
+   * - 0x074
+     - ``FUSE_PULSE``
+     - RW
+     - 0xF00
+     - Program pulse width in cycles, bits 15:0. A value of 0 acts as 1.
+   * - 0x078
+     - ``FUSE_LOAD_CYCLES``
+     - RO
+     - 0x0
+     - Cycles of the last fuse load, bits 15:0, saturating.
+   * - 0x080
+     - ``ANALYZE0``
+     - RO
+     - 0x0
+     - Memories that need repair in bits 11:0, unrepairable memories in
+       bits 23:12, skipped nodes in bits 30:24.
+   * - 0x084
+     - ``ANALYZE1``
+     - RO
+     - 0x0
+     - Record bits needed, bits 17:0.
+   * - 0x088
+     - ``ANALYZE2``
+     - RO
+     - 0x0
+     - Block words needed in bits 8:0, free words in bits 24:16.
+   * - 0x090
+     - ``NODE_PAGE``
+     - RW
+     - 0x0
+     - Page for APB reads of node register ``PAGE``, bits 3:0.
+
+In ``NODE_ENABLE0``, ``NODE_ENABLE1``, ``NODE_IRQ0`` and ``NODE_IRQ1`` the bits
+of nodes at or above ``NODE_COUNT`` read as zero, so the reset value of the
+enables is all ones only for the nodes that exist. The ingress counters are 16
+bits wide and saturate, and so are the command error counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Bits
+     - Fuse status field
+     - Meaning
+   * - 8:0
+     - end
+     - First free word of the array, 0 to 256.
+   * - 9
+     - ``load_done``
+     - The last load completed.
+   * - 10
+     - ``load_error``
+     - The last load met a record with bad parity.
+   * - 11
+     - ``header_error``
+     - The last load met a header that cannot be walked past.
+   * - 12
+     - busy
+     - A repair command or the load after reset is running.
+   * - 13
+     - ``burn_done``
+     - The last burn completed without error, or had nothing to burn.
+   * - 14
+     - ``burn_error``
+     - The last burn stopped on a read-back mismatch.
+   * - 15
+     - ``no_space``
+     - The last burn was refused because its block did not fit.
+   * - 16
+     - ``bira_absent``
+     - The build has no BIRA.
+   * - 17
+     - ``node_error``
+     - A control-ring access of the last command answered with an error.
+   * - 20:18
+     - queue level
+     - Repair commands waiting, 0 to 4.
+   * - 24:21
+     - command
+     - Code of the running or last command.
+
+The load bits clear when a load starts, and bits 13 to 15 when a burn starts.
+Bit 17 clears when any repair command starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Bits
+     - Scheduler status field
+     - Meaning
+   * - 8:0
+     - lanes in use
+     - Memories under test, the sum of the grants.
+   * - 15:9
+     - sessions
+     - Nodes holding a grant.
+   * - 16
+     - waiting
+     - A node requests without a grant.
+   * - 17
+     - hold
+     - Grants are held for a repair command.
+   * - 23:18
+     - pointer
+     - Round-robin pointer.
+
+Interrupts
+----------
+
+``irq`` is high while any bit of ``IRQ_STATUS`` and the same bit of
+``IRQ_ENABLE`` are both set, one cycle after the status changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Bit
+     - Block interrupt
+     - Set when
+   * - 0
+     - ingress error
+     - an ingress error occurs.
+   * - 1
+     - node
+     - any node interrupt line is high. This bit is read-only and follows the
+       lines.
+   * - 2
+     - command done
+     - a repair command or the load after reset finishes.
+   * - 3
+     - command error
+     - a repair command finishes with an error, the queue overflows or an
+       undefined command arrives.
+   * - 4
+     - BIST idle
+     - the number of sessions falls to zero.
+
+A node's interrupt line is high while any bit of its ``IRQ_STATUS`` and the
+same bit of its ``IRQ_ENABLE`` are both set. The node bits are set when the
+named status flag rises or the named event occurs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Bit
+     - Node interrupt
+   * - 0
+     - ``mbist_done``
+   * - 1
+     - ``mbist_fail``
+   * - 2
+     - ``unrepairable``
+   * - 3
+     - ``scan_fail``
+   * - 4
+     - ``config_error``
+   * - 5
+     - ``stream_error``
+   * - 6
+     - ``capture_overrun``
+   * - 7
+     - command error (a refusal, or a session stopped by a disable)
+   * - 8
+     - ``results_lost``
+
+TAP bridge
+==========
+
+The TAP follows the IEEE 1149.1 state machine with a 4-bit instruction
+register. It has no boundary-scan register and no IDCODE, so Test-Logic-Reset
+selects BYPASS. The instruction register captures 0b0001. ``tdo`` changes on
+the falling edge of ``tck``, and ``tdo_en`` is high in Shift-IR and Shift-DR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 62
+
+   * - Code
+     - Instruction
+     - Length
+     - Data register
+   * - 0x2
+     - PACKET
+     - 33
+     - Bits 31:0 carry a packet word and bit 32 its ``last`` bit. Capture-DR
+       loads bit 0 with 1 when the FIFO has room and all other bits with 0.
+       Update-DR pushes the word into the FIFO.
+   * - 0x3
+     - TAPSTATUS
+     - 32
+     - Captured at Capture-DR. Core in reset in bit 0, FIFO full in bit 1,
+       FIFO empty in bit 2, word dropped in bit 3, TAP bridge owns the ring
+       in bit 4, FIFO level in bits 8:5.
+   * - 0xF and others
+     - BYPASS
+     - 1
+     - Bypass.
+
+Update-DR of PACKET is ignored while the core is in reset. A word that finds
+the FIFO full is dropped and sets the word-dropped bit, which stays set until
+Test-Logic-Reset. The FIFO crosses into the core domain, where its words are
+offered to the ingress in order. Status bits that come from the core domain are
+synchronized and can lag by a few ``tck`` periods. Packets that the TAP bridge
+sends return on ``tp_out``.
+
+Errors
+======
+
+Ingress errors
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 40 38
+
+   * - Code
+     - Name
+     - Condition
+     - Counter
+   * - 1
+     - OPCODE
+     - Opcode 0 or 8 to 15.
+     - header errors
+   * - 2
+     - DEST
+     - Destination mode not allowed for the opcode, node at or above
+       ``NODE_COUNT``, group above 15, or a non-zero node field in broadcast
+       or controller mode.
+     - header errors
+   * - 3
+     - RESERVED
+     - Header bits 18:16 not zero.
+     - header errors
+   * - 4
+     - LENGTH
+     - Length not allowed for the opcode and mode.
+     - header errors
+   * - 5
+     - STATUS_NORET
+     - STATUS without the return flag.
+     - header errors
+   * - 6
+     - CRC
+     - Trailer differs from the CRC.
+     - CRC errors
+   * - 7
+     - STALL
+     - Packet closed by the stall limit.
+     - truncations
+   * - 8
+     - EARLY_LAST
+     - ``axis_in_tlast`` before the trailer.
+     - truncations
+   * - 9
+     - TAP_ABORT
+     - TAP bridge reset while its packet is in flight.
+     - truncations
+   * - 10
+     - OWNERSHIP
+     - Test-port word while another port owns the ring, one per word.
+     - ownership errors
+   * - 11
+     - NO_LAST
+     - AXI4-Stream trailer without ``axis_in_tlast``. The trailer enters the
+       ring with ``trailer_ok`` from its CRC, and the port's words are then
+       discarded through the next word with ``axis_in_tlast``.
+     - framing errors
+
+When several conditions hold for one packet, the lowest code is counted and
+recorded as the last error, and the actions of every condition apply. The last
+error keeps the code and the header of the packet concerned. A core reset, CTRL
+command 5 and register ``ERROR_CLEAR`` clear the counters and the last error.
+
+Node errors
+-----------
+
+A node reports a refused configuration with ``config_error``, a segment
+sequence error and an ignored STREAM or CAPTURE with ``stream_error``, and a
+capture overrun with ``capture_overrun``. Refused MBIST packets and REPAIR
+actions and stopped sessions record a command error code on page 4, count in
+the node's command error count and raise node interrupt bit 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Code
+     - Command error
+   * - 1
+     - MBIST refused while a scan pattern or capture sequence is in progress.
+   * - 2
+     - MBIST or action refused while an MBIST session is in progress.
+   * - 3
+     - MBIST refused for an illegal field.
+   * - 4
+     - MBIST or action refused while an action is in progress.
+   * - 5
+     - Soft repair refused without ``ENABLE_BIRA``.
+   * - 6
+     - Action code 4 to 15 or a reserved bit set.
+   * - 7
+     - Session stopped by a disable.
+
+Command errors
+--------------
+
+A repair command that meets an error finishes with command error interrupt bit
+3 and the matching fuse status bit (``load_error``, ``header_error``,
+``burn_error``, ``no_space``, ``bira_absent`` or ``node_error``). Queue
+overflows and undefined commands are counted in ``COMMAND_ERRORS``.
+
+Requests that meet
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - Several ports present a word with no owner.
+     - Test port, then TAP bridge, then AXI4-Stream.
+   * - TAP bridge and AXI4-Stream request in one cycle.
+     - The TAP bridge is granted. AXI4-Stream waits with
+       ``axis_in_tready`` low until the TAP bridge releases the ring.
+   * - APB commit (``CFG_COMMIT``) and a CFG packet trailer at one node in
+       one cycle.
+     - The packet's configuration is in force and the APB commit is
+       discarded without an error. Otherwise the later commit is in force.
+   * - APB and the distributor start a control-ring access in one cycle.
+     - The distributor's access enters first and acts first at every node.
+   * - Soft repair and a fuse merge write one slot in one cycle.
+     - The merge is applied first and the soft repair in the next cycle, so
+       the slot holds the soft-repair address with the fused bit clear.
+   * - REPAIR action 2 and a fuse merge on one slot.
+     - The order is free. The merged slot is fused and stays.
+   * - A clear of the fused slots and a soft repair at one node.
+     - The order is free, because they touch different slots.
+   * - A REPAIR packet action and an APB ``ACTION`` write at one node in one
+       cycle.
+     - The packet's action runs and the APB action is refused (code 4).
+   * - A CTRL packet command and an APB ``COMMAND`` write in one cycle.
+     - The packet's command enters the queue first.
+   * - An MBIST request while a repair command is queued or running.
+     - The command runs first and the request waits.
+   * - A grant and a disable or power-off of the node in one cycle.
+     - The node lowers its request, the grant is withdrawn in the next
+       cycle, and no memory is tested.
+   * - A STATUS header at a node within the settle time after a STREAM
+       trailer.
+     - Which results the frame includes is free, and ``results_pending``
+       shows that some are missing.
+   * - REPAIR action 3 within the settle time after a STREAM trailer.
+     - Which results of that packet survive the clear is free.
+   * - An ingress error and a clear of the counters in one cycle.
+     - The clear acts first, so the counter reads 1.
+   * - A W1C write and a new event on one interrupt bit in one cycle.
+     - The bit stays set.
+   * - A clear of ``results_lost`` and a partition power-off in one cycle.
+     - The bit stays set.
+   * - A credit spent and a credit returned in one cycle.
+     - The credit count does not change.
+   * - A change of the ownership lock while a port owns the ring.
+     - The owner keeps the ring, and the lock applies from the next grant.
+
+Resets and power
+================
+
+Core reset
+----------
+
+While ``rst_n`` is low, every output of the core domain is zero. The test port
+is not sampled, ``axis_in_tready`` and ``apb_pready`` are low, and the TAP
+bridge ignores Update-DR of PACKET, empties its FIFO and shows the core in
+reset. A core reset alone clears everything except the TCK side, including the
+always-on parts of the nodes (repair registers, fused bits, unrepairable flags,
+``results_lost`` and the node interrupt registers) and every register to its
+reset value.
+
+Let edge 1 be the first rising edge of ``clk`` at which ``rst_n`` is sampled
+high. The core logic leaves reset after edge 2, the first APB transfer can
+complete at edge 3, and the fuse load starts. The ingress leaves reset four
+edges later, after edge 6, because a powered partition comes out of reset
+later than its router (see Partition power). The test port samples its first
+word at edge 7, and the first AXI4-Stream transfer can complete at edge 7. A
+word sampled at edge 7 reaches node k at edge k+9, when every powered node is
+available.
+
+TCK reset
+---------
+
+``trst_n`` low, or Test-Logic-Reset reached through ``tms``, returns the TAP to
+Test-Logic-Reset with BYPASS selected, empties the FIFO and clears the
+word-dropped bit. A TAP bridge packet in flight on the ring is closed with a
+bad trailer (error 9), and the TAP bridge's ownership is released in the next
+cycle without the release time. The core domain is otherwise not affected.
+
+Partition power
+---------------
+
+``node_power_on[k]`` passes two synchronizer flops in the node. Let edge e be
+the first edge that samples a new value. The router uses it for the word that
+it latches into its hop register at edge e+2 and later. On power-off the node
+is bypassed for every word latched at edge e+2 and later, and ``results_lost``
+is set from the same word on. The partition logic is held in reset while the
+synchronized power is low, so it loses its configuration, scan results, MBIST
+state and result store, and its outputs are zero. The always-on part keeps the
+repair registers, fused bits, unrepairable flags, interrupt registers and
+``results_lost``.
+
+On power-on the partition reset releases later. The node is available for
+headers latched at edge e+5 or later and unavailable for those latched at edge
+e+1 or earlier, and for headers latched at edges e+2 to e+4 either outcome is
+allowed. The partition starts with its reset configuration and waits for the
+next header. A node takes part in a packet only if it was available when the
+header was latched and stayed available for every word after it. For the rest
+of any other packet it behaves as bypassed, so it writes the unavailable word
+into the STATUS words it owns and delivers and commits nothing.
+
+``results_lost`` stays set, across further power cycles, until a unicast STATUS
+frame with ``clear_lost`` and a good trailer passes the available node, until
+APB clears it in node register ``INFO``, or until a core reset. This departs
+from Enif-PSN architecture, section Data ring, which does not report a power
+cycle. A tile that power-cycles during a scan run loses results that its status
+could not otherwise show as missing.
+
+Node enable
+-----------
+
+``NODE_ENABLE`` reaches the node as a core-clock register. A write that
+completes at APB edge w changes the node's input after edge w, and the node
+applies it to the word that it latches at edge w+2 and later. A disabled node
+is bypassed and keeps its partition state, and its MBIST session stops as given
+in Test scheduler.
+
+Mid-packet changes
+------------------
+
+A node that becomes available in the middle of a packet ignores the rest of
+that packet and waits for the next header. A node that becomes unavailable in
+the middle of a packet stops delivering at once, treats the packet as if its
+trailer were bad, and writes the unavailable word into the STATUS words that it
+owns from then on.
+
+Build options
+=============
+
+The top has the same ports in every build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Parameter at 0
+     - Effect
+   * - ``ENABLE_COMPARE``
+     - A configuration with compare mode is refused. Nodes return unload data
+       in return mode. Sticky fail bits and the scan fail log stay empty.
+   * - ``ENABLE_BIRA``
+     - Memory fails are only logged. Result stores, unrepairable flags and
+       pages 7 and 12 to 15 stay zero. Repair commands 1, 2 and 4 finish at
+       once with ``bira_absent``, and REPAIR action 1 is refused with command
+       error 5. The fuse load works as in the full build.
+   * - ``ENABLE_AXIS``
+     - The AXI4-Stream port is never granted, ``axis_in_tready`` and
+       ``axis_out_tvalid`` stay low and ``axis_out_tdata`` and
+       ``axis_out_tlast`` are zero.
+
+Relation to the architecture
+============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Architecture section
+     - Departure or refinement, and reason
+   * - Packets
+     - The STREAM prefix has a second word with the segment's start shift, so
+       that a missing or bad segment invalidates its pattern.
+   * - Scan path
+     - Returned data trails by more than one shift when ``div`` is small,
+       because a shift's unload bits are known too late for the next shift.
+   * - Data ring
+     - STATUS frames need a settle time after a STREAM trailer, and the node
+       status word has ``results_pending``.
+   * - Memory test and repair
+     - The unrepairable flag is always on, beside the repair register.
+   * - Memory test and repair
+     - Repair commands queue and hold MBIST grants, and burned slots are
+       merged before they leave the result store.
+   * - Memory test and repair
+     - A block header carries the complement of its length.
+   * - Data ring
+     - Nodes report a power cycle with the always-on ``results_lost`` bit.

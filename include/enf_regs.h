@@ -1,0 +1,301 @@
+#ifndef ENF_REGS_H
+#define ENF_REGS_H
+
+/* block registers */
+#define ENF_REG_ID                     0x000u
+#define ENF_REG_CONTROL                0x004u
+#define ENF_REG_RELEASE_TIME           0x008u
+#define ENF_REG_STALL_LIMIT            0x00Cu
+#define ENF_REG_OWNER                  0x010u
+#define ENF_REG_ERRORS0                0x014u
+#define ENF_REG_ERRORS1                0x018u
+#define ENF_REG_ERRORS2                0x01Cu
+#define ENF_REG_LAST_ERROR             0x020u
+#define ENF_REG_LAST_ERROR_HEADER      0x024u
+#define ENF_REG_ERROR_CLEAR            0x028u
+#define ENF_REG_NODE_ENABLE0           0x030u
+#define ENF_REG_NODE_ENABLE1           0x034u
+#define ENF_REG_NODE_IRQ0              0x038u
+#define ENF_REG_NODE_IRQ1              0x03Cu
+#define ENF_REG_IRQ_STATUS             0x040u
+#define ENF_REG_IRQ_ENABLE             0x044u
+#define ENF_REG_BIST_CAP               0x050u
+#define ENF_REG_BIST_STATUS            0x054u
+#define ENF_REG_COMMAND                0x060u
+#define ENF_REG_COMMAND_ERRORS         0x064u
+#define ENF_REG_FUSE_STATUS            0x070u
+#define ENF_REG_FUSE_PULSE             0x074u
+#define ENF_REG_FUSE_LOAD_CYCLES       0x078u
+#define ENF_REG_ANALYZE0               0x080u
+#define ENF_REG_ANALYZE1               0x084u
+#define ENF_REG_ANALYZE2               0x088u
+#define ENF_REG_NODE_PAGE              0x090u
+
+/* reset values */
+#define ENF_ID_MARKER_VALUE            0x454Eu
+#define ENF_CONTROL_RESET              0x00000000u
+#define ENF_RELEASE_TIME_RESET         0x00000010u
+#define ENF_STALL_LIMIT_RESET          0x00000400u
+#define ENF_OWNER_RESET                0x00000000u
+#define ENF_ERRORS0_RESET              0x00000000u
+#define ENF_ERRORS1_RESET              0x00000000u
+#define ENF_ERRORS2_RESET              0x00000000u
+#define ENF_LAST_ERROR_RESET           0x00000000u
+#define ENF_LAST_ERROR_HEADER_RESET    0x00000000u
+#define ENF_NODE_ENABLE0_RESET         0xFFFFFFFFu
+#define ENF_NODE_ENABLE1_RESET         0xFFFFFFFFu
+#define ENF_NODE_IRQ0_RESET            0x00000000u
+#define ENF_NODE_IRQ1_RESET            0x00000000u
+#define ENF_IRQ_STATUS_RESET           0x00000000u
+#define ENF_IRQ_ENABLE_RESET           0x00000000u
+#define ENF_BIST_CAP_RESET             0x00000008u
+#define ENF_BIST_STATUS_RESET          0x00000000u
+#define ENF_COMMAND_ERRORS_RESET       0x00000000u
+#define ENF_FUSE_STATUS_RESET          0x00000000u
+#define ENF_FUSE_PULSE_RESET           0x00000F00u
+#define ENF_FUSE_LOAD_CYCLES_RESET     0x00000000u
+#define ENF_ANALYZE0_RESET             0x00000000u
+#define ENF_ANALYZE1_RESET             0x00000000u
+#define ENF_ANALYZE2_RESET             0x00000000u
+#define ENF_NODE_PAGE_RESET            0x00000000u
+
+/* ID */
+#define ENF_ID_NODE_COUNT_SHIFT        0u
+#define ENF_ID_NODE_COUNT_MASK         0x000000FFu
+#define ENF_ID_ENABLE_COMPARE_SHIFT    8u
+#define ENF_ID_ENABLE_COMPARE_MASK     0x00000100u
+#define ENF_ID_ENABLE_BIRA_SHIFT       9u
+#define ENF_ID_ENABLE_BIRA_MASK        0x00000200u
+#define ENF_ID_ENABLE_AXIS_SHIFT       10u
+#define ENF_ID_ENABLE_AXIS_MASK        0x00000400u
+#define ENF_ID_MARKER_SHIFT            16u
+#define ENF_ID_MARKER_MASK             0xFFFF0000u
+
+/* CONTROL and OWNER */
+#define ENF_CONTROL_LOCK_VALID_SHIFT   0u
+#define ENF_CONTROL_LOCK_VALID_MASK    0x00000001u
+#define ENF_CONTROL_LOCK_OWNER_SHIFT   1u
+#define ENF_CONTROL_LOCK_OWNER_MASK    0x00000006u
+#define ENF_OWNER_OWNER_SHIFT          0u
+#define ENF_OWNER_OWNER_MASK           0x00000003u
+
+#define ENF_OWNER_NONE                 0u
+#define ENF_OWNER_TEST_PORT            1u
+#define ENF_OWNER_TAP                  2u
+#define ENF_OWNER_AXIS                 3u
+
+/* RELEASE_TIME, STALL_LIMIT, FUSE_PULSE, FUSE_LOAD_CYCLES */
+#define ENF_RELEASE_TIME_VALUE_SHIFT   0u
+#define ENF_RELEASE_TIME_VALUE_MASK    0x0000FFFFu
+#define ENF_STALL_LIMIT_VALUE_SHIFT    0u
+#define ENF_STALL_LIMIT_VALUE_MASK     0x0000FFFFu
+#define ENF_FUSE_PULSE_VALUE_SHIFT     0u
+#define ENF_FUSE_PULSE_VALUE_MASK      0x0000FFFFu
+#define ENF_FUSE_LOAD_CYCLES_SHIFT     0u
+#define ENF_FUSE_LOAD_CYCLES_MASK      0x0000FFFFu
+
+/* ingress error counters */
+#define ENF_ERRORS0_HEADER_SHIFT       0u
+#define ENF_ERRORS0_HEADER_MASK        0x0000FFFFu
+#define ENF_ERRORS0_CRC_SHIFT          16u
+#define ENF_ERRORS0_CRC_MASK           0xFFFF0000u
+#define ENF_ERRORS1_TRUNCATION_SHIFT   0u
+#define ENF_ERRORS1_TRUNCATION_MASK    0x0000FFFFu
+#define ENF_ERRORS1_OWNERSHIP_SHIFT    16u
+#define ENF_ERRORS1_OWNERSHIP_MASK     0xFFFF0000u
+#define ENF_ERRORS2_FRAMING_SHIFT      0u
+#define ENF_ERRORS2_FRAMING_MASK       0x0000FFFFu
+#define ENF_LAST_ERROR_CODE_SHIFT      0u
+#define ENF_LAST_ERROR_CODE_MASK       0x0000000Fu
+#define ENF_ERROR_CLEAR_MASK           0x00000001u
+
+#define ENF_ERR_NONE                   0u
+#define ENF_ERR_OPCODE                 1u
+#define ENF_ERR_DEST                   2u
+#define ENF_ERR_RESERVED               3u
+#define ENF_ERR_LENGTH                 4u
+#define ENF_ERR_STATUS_NORET           5u
+#define ENF_ERR_CRC                    6u
+#define ENF_ERR_STALL                  7u
+#define ENF_ERR_EARLY_LAST             8u
+#define ENF_ERR_TAP_ABORT              9u
+#define ENF_ERR_OWNERSHIP              10u
+#define ENF_ERR_NO_LAST                11u
+
+/* block interrupts */
+#define ENF_IRQ_INGRESS_ERROR_MASK     0x00000001u
+#define ENF_IRQ_NODE_MASK              0x00000002u
+#define ENF_IRQ_COMMAND_DONE_MASK      0x00000004u
+#define ENF_IRQ_COMMAND_ERROR_MASK     0x00000008u
+#define ENF_IRQ_BIST_IDLE_MASK         0x00000010u
+
+/* scheduler */
+#define ENF_BIST_CAP_VALUE_SHIFT       0u
+#define ENF_BIST_CAP_VALUE_MASK        0x000001FFu
+#define ENF_BIST_STATUS_LANES_SHIFT    0u
+#define ENF_BIST_STATUS_LANES_MASK     0x000001FFu
+#define ENF_BIST_STATUS_SESSIONS_SHIFT 9u
+#define ENF_BIST_STATUS_SESSIONS_MASK  0x0000FE00u
+#define ENF_BIST_STATUS_WAITING_SHIFT  16u
+#define ENF_BIST_STATUS_WAITING_MASK   0x00010000u
+#define ENF_BIST_STATUS_HOLD_SHIFT     17u
+#define ENF_BIST_STATUS_HOLD_MASK      0x00020000u
+#define ENF_BIST_STATUS_POINTER_SHIFT  18u
+#define ENF_BIST_STATUS_POINTER_MASK   0x00FC0000u
+
+/* commands */
+#define ENF_COMMAND_CODE_SHIFT         0u
+#define ENF_COMMAND_CODE_MASK          0x0000000Fu
+#define ENF_CMD_NONE                   0u
+#define ENF_CMD_REPAIR_ANALYZE         1u
+#define ENF_CMD_REPAIR_BURN            2u
+#define ENF_CMD_LOAD_FUSE              3u
+#define ENF_CMD_LOAD_BIRA              4u
+#define ENF_CMD_CLEAR_ERRORS           5u
+
+#define ENF_COMMAND_ERRORS_OVERFLOW_SHIFT  0u
+#define ENF_COMMAND_ERRORS_OVERFLOW_MASK   0x0000FFFFu
+#define ENF_COMMAND_ERRORS_UNDEFINED_SHIFT 16u
+#define ENF_COMMAND_ERRORS_UNDEFINED_MASK  0xFFFF0000u
+
+/* fuse status */
+#define ENF_FUSE_STATUS_END_SHIFT          0u
+#define ENF_FUSE_STATUS_END_MASK           0x000001FFu
+#define ENF_FUSE_STATUS_LOAD_DONE_MASK     0x00000200u
+#define ENF_FUSE_STATUS_LOAD_ERROR_MASK    0x00000400u
+#define ENF_FUSE_STATUS_HEADER_ERROR_MASK  0x00000800u
+#define ENF_FUSE_STATUS_BUSY_MASK          0x00001000u
+#define ENF_FUSE_STATUS_BURN_DONE_MASK     0x00002000u
+#define ENF_FUSE_STATUS_BURN_ERROR_MASK    0x00004000u
+#define ENF_FUSE_STATUS_NO_SPACE_MASK      0x00008000u
+#define ENF_FUSE_STATUS_BIRA_ABSENT_MASK   0x00010000u
+#define ENF_FUSE_STATUS_NODE_ERROR_MASK    0x00020000u
+#define ENF_FUSE_STATUS_QUEUE_SHIFT        18u
+#define ENF_FUSE_STATUS_QUEUE_MASK         0x001C0000u
+#define ENF_FUSE_STATUS_COMMAND_SHIFT      21u
+#define ENF_FUSE_STATUS_COMMAND_MASK       0x01E00000u
+
+/* analyze results */
+#define ENF_ANALYZE0_NEED_REPAIR_SHIFT     0u
+#define ENF_ANALYZE0_NEED_REPAIR_MASK      0x00000FFFu
+#define ENF_ANALYZE0_UNREPAIRABLE_SHIFT    12u
+#define ENF_ANALYZE0_UNREPAIRABLE_MASK     0x00FFF000u
+#define ENF_ANALYZE0_SKIPPED_SHIFT         24u
+#define ENF_ANALYZE0_SKIPPED_MASK          0x7F000000u
+#define ENF_ANALYZE1_BITS_SHIFT            0u
+#define ENF_ANALYZE1_BITS_MASK             0x0003FFFFu
+#define ENF_ANALYZE2_WORDS_SHIFT           0u
+#define ENF_ANALYZE2_WORDS_MASK            0x000001FFu
+#define ENF_ANALYZE2_FREE_SHIFT            16u
+#define ENF_ANALYZE2_FREE_MASK             0x01FF0000u
+
+#define ENF_NODE_PAGE_VALUE_SHIFT          0u
+#define ENF_NODE_PAGE_VALUE_MASK           0x0000000Fu
+
+/* node window */
+#define ENF_NODE_WINDOW_BASE               0x8000u
+#define ENF_NODE_WINDOW_STRIDE             0x0200u
+#define ENF_NODE_WINDOW_ADDR(node, word) \
+  (ENF_NODE_WINDOW_BASE + ((unsigned)(node) * ENF_NODE_WINDOW_STRIDE) + \
+   ((unsigned)(word) * 4u))
+
+/* node registers, word addresses */
+#define ENF_NODE_REG_INFO                  0x00u
+#define ENF_NODE_REG_STATUS                0x01u
+#define ENF_NODE_REG_IRQ_STATUS            0x02u
+#define ENF_NODE_REG_IRQ_ENABLE            0x03u
+#define ENF_NODE_REG_UNREPAIRABLE          0x04u
+#define ENF_NODE_REG_REPAIR_CLEAR          0x05u
+#define ENF_NODE_REG_CFG_STAGE0            0x08u
+#define ENF_NODE_REG_CFG_STAGE1            0x09u
+#define ENF_NODE_REG_CFG_STAGE2            0x0Au
+#define ENF_NODE_REG_CFG_COMMIT            0x0Bu
+#define ENF_NODE_REG_ACTION                0x0Cu
+#define ENF_NODE_REG_STORE_REMOVE          0x0Du
+#define ENF_NODE_REG_PAGE_BASE             0x10u
+#define ENF_NODE_REG_REPAIR_BASE           0x40u
+#define ENF_NODE_REG_PAGE_WORD(word)       (ENF_NODE_REG_PAGE_BASE + (word) - 1u)
+#define ENF_NODE_REG_REPAIR_ROWS(memory)   (ENF_NODE_REG_REPAIR_BASE + 2u * (memory))
+#define ENF_NODE_REG_REPAIR_COLUMNS(memory) (ENF_NODE_REG_REPAIR_BASE + 2u * (memory) + 1u)
+
+#define ENF_NODE_IRQ_STATUS_RESET          0x00000000u
+#define ENF_NODE_IRQ_ENABLE_RESET          0x00000000u
+#define ENF_NODE_CFG_STAGE_RESET           0x00000000u
+
+#define ENF_NODE_INFO_NODE_ID_SHIFT        0u
+#define ENF_NODE_INFO_NODE_ID_MASK         0x0000003Fu
+#define ENF_NODE_INFO_POWERED_MASK         0x00000040u
+#define ENF_NODE_INFO_ENABLED_MASK         0x00000080u
+#define ENF_NODE_INFO_AVAILABLE_MASK       0x00000100u
+#define ENF_NODE_INFO_RESULTS_LOST_MASK    0x00000200u
+
+#define ENF_NODE_REPAIR_CLEAR_FUSED_MASK   0x00000001u
+#define ENF_NODE_CFG_COMMIT_MASK           0x00000001u
+#define ENF_NODE_ACTION_CODE_SHIFT         0u
+#define ENF_NODE_ACTION_CODE_MASK          0x0000000Fu
+#define ENF_NODE_STORE_REMOVE_MEMORY_SHIFT 0u
+#define ENF_NODE_STORE_REMOVE_MEMORY_MASK  0x0000001Fu
+#define ENF_NODE_STORE_REMOVE_SLOTS_SHIFT  8u
+#define ENF_NODE_STORE_REMOVE_SLOTS_MASK   0x00000F00u
+
+#define ENF_ACTION_NONE                    0u
+#define ENF_ACTION_SOFT_REPAIR             1u
+#define ENF_ACTION_CLEAR_BIRA              2u
+#define ENF_ACTION_CLEAR_RESULTS           3u
+
+/* node interrupts */
+#define ENF_NODE_IRQ_MBIST_DONE_MASK       0x00000001u
+#define ENF_NODE_IRQ_MBIST_FAIL_MASK       0x00000002u
+#define ENF_NODE_IRQ_UNREPAIRABLE_MASK     0x00000004u
+#define ENF_NODE_IRQ_SCAN_FAIL_MASK        0x00000008u
+#define ENF_NODE_IRQ_CONFIG_ERROR_MASK     0x00000010u
+#define ENF_NODE_IRQ_STREAM_ERROR_MASK     0x00000020u
+#define ENF_NODE_IRQ_CAPTURE_OVERRUN_MASK  0x00000040u
+#define ENF_NODE_IRQ_COMMAND_ERROR_MASK    0x00000080u
+#define ENF_NODE_IRQ_RESULTS_LOST_MASK     0x00000100u
+
+/* node status word */
+#define ENF_STATUS_NODE_ID_SHIFT           0u
+#define ENF_STATUS_NODE_ID_MASK            0x0000003Fu
+#define ENF_STATUS_AVAILABLE_MASK          0x00000040u
+#define ENF_STATUS_RESULTS_LOST_MASK       0x00000080u
+#define ENF_STATUS_RESULTS_PENDING_MASK    0x00000100u
+#define ENF_STATUS_CONFIG_VALID_MASK       0x00000200u
+#define ENF_STATUS_CONFIG_ERROR_MASK       0x00000400u
+#define ENF_STATUS_SCAN_FAIL_MASK          0x00000800u
+#define ENF_STATUS_INVALID_PATTERN_MASK    0x00001000u
+#define ENF_STATUS_UNOBSERVED_PATTERN_MASK 0x00002000u
+#define ENF_STATUS_CAPTURE_OVERRUN_MASK    0x00004000u
+#define ENF_STATUS_FAIL_LOG_OVERFLOW_MASK  0x00008000u
+#define ENF_STATUS_MBIST_BUSY_MASK         0x00010000u
+#define ENF_STATUS_MBIST_DONE_MASK         0x00020000u
+#define ENF_STATUS_MBIST_FAIL_MASK         0x00040000u
+#define ENF_STATUS_UNREPAIRABLE_MASK       0x00080000u
+#define ENF_STATUS_REPAIR_PENDING_MASK     0x00100000u
+#define ENF_STATUS_STREAM_ERROR_MASK       0x00200000u
+#define ENF_STATUS_MARKER_SHIFT            24u
+#define ENF_STATUS_MARKER_MASK             0xFF000000u
+#define ENF_STATUS_MARKER                  0xA5u
+#define ENF_STATUS_UNAVAILABLE_MARKER      0x5Au
+
+/* repair word pair */
+#define ENF_REPAIR_SLOT0_ADDR_SHIFT        0u
+#define ENF_REPAIR_SLOT0_ADDR_MASK         0x000001FFu
+#define ENF_REPAIR_SLOT0_ENABLE_MASK       0x00000200u
+#define ENF_REPAIR_SLOT0_FUSED_MASK        0x00000400u
+#define ENF_REPAIR_SLOT1_ADDR_SHIFT        16u
+#define ENF_REPAIR_SLOT1_ADDR_MASK         0x01FF0000u
+#define ENF_REPAIR_SLOT1_ENABLE_MASK       0x02000000u
+#define ENF_REPAIR_SLOT1_FUSED_MASK        0x04000000u
+#define ENF_REPAIR_ROWS_REPAIRABLE_MASK    0x80000000u
+#define ENF_REPAIR_SLOT2_ADDR_SHIFT        0u
+#define ENF_REPAIR_SLOT2_ADDR_MASK         0x000000FFu
+#define ENF_REPAIR_SLOT2_ENABLE_MASK       0x00000200u
+#define ENF_REPAIR_SLOT2_FUSED_MASK        0x00000400u
+#define ENF_REPAIR_SLOT3_ADDR_SHIFT        16u
+#define ENF_REPAIR_SLOT3_ADDR_MASK         0x00FF0000u
+#define ENF_REPAIR_SLOT3_ENABLE_MASK       0x02000000u
+#define ENF_REPAIR_SLOT3_FUSED_MASK        0x04000000u
+#define ENF_REPAIR_COLUMNS_UNREPAIRABLE_MASK 0x80000000u
+
+#endif
