@@ -48,6 +48,58 @@ for test in $tests; do
   fi
 done
 
+jobs=${MUTANT_JOBS:-4}
+
+# one row: copy, apply, build the test's image, run the test
+judge() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$work/$id result image
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if [ "$test" = "-" ] || [ -z "$test" ]; then
+    echo "no test" > "$dir/outcome"
+    return
+  fi
+  cp -r "$root/rtl" "$dir/rtl"
+  for entry in "$root"/*; do
+    case $(basename "$entry") in
+      rtl | build) ;;
+      *) ln -s "$entry" "$dir/$(basename "$entry")" ;;
+    esac
+  done
+  if ! python3 "$here/mutants.py" apply "$dir/$file" "$line" "$old" "$new" > /dev/null 2>&1; then
+    result="line gone"
+  else
+    image=$(image_of "$test")
+    if ! make -C "$dir" -f "$root/Makefile" --no-print-directory BUILD=build VERILATOR_JOBS=2 \
+      "build/sim/$image/sim" > "$dir/build.out" 2>&1; then
+      result="build error"
+    else
+      (cd "$dir" && python3 "$root/dv/run_suite.py" --suite "$suite" --images build/sim \
+        --logs logs --only "$test" --timeout "$timeout" --results result.tsv) > /dev/null 2>&1
+      case $(awk -F'\t' '{ print $3 }' "$dir/result.tsv" 2>/dev/null) in
+        fail) result="killed" ;;
+        pass) result="survived" ;;
+        timeout) result="timeout" ;;
+        *) result="no result" ;;
+      esac
+    fi
+  fi
+  echo "$result" > "$dir/outcome"
+}
+
+ids=()
+while IFS=$'\t' read -r -u 3 id file line old new test status; do
+  [ "$id" = "id" ] && continue
+  selected "$id" || continue
+  ids+=("$id")
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  judge "$id" "$file" "$line" "$old" "$new" "$test" &
+done 3< "$table"
+wait
+
 killed=0
 survived=0
 waived=0
@@ -60,40 +112,7 @@ printf 'id\tresult\n' > "$results"
 while IFS=$'\t' read -r -u 3 id file line old new test status; do
   [ "$id" = "id" ] && continue
   selected "$id" || continue
-  result=""
-  if [ "$test" = "-" ] || [ -z "$test" ]; then
-    result="no test"
-  else
-    dir=$work/$id
-    rm -rf "$dir"
-    mkdir -p "$dir"
-    cp -r "$root/rtl" "$dir/rtl"
-    for entry in "$root"/*; do
-      case $(basename "$entry") in
-        rtl | build) ;;
-        *) ln -s "$entry" "$dir/$(basename "$entry")" ;;
-      esac
-    done
-    if ! python3 "$here/mutants.py" apply "$dir/$file" "$line" "$old" "$new" > /dev/null 2>&1; then
-      result="line gone"
-    else
-      image=$(image_of "$test")
-      if ! make -C "$dir" -f "$root/Makefile" --no-print-directory BUILD=build \
-        "build/sim/$image/sim" > "$dir/build.out" 2>&1; then
-        result="build error"
-      else
-        (cd "$dir" && python3 "$root/dv/run_suite.py" --suite "$suite" --images build/sim \
-          --logs logs --only "$test" --timeout "$timeout" --results result.tsv) > /dev/null 2>&1
-        case $(awk -F'\t' '{ print $3 }' "$dir/result.tsv" 2>/dev/null) in
-          fail) result="killed" ;;
-          pass) result="survived" ;;
-          timeout) result="timeout" ;;
-          *) result="no result" ;;
-        esac
-      fi
-    fi
-  fi
-
+  result=$(cat "$work/$id/outcome" 2>/dev/null || echo "no result")
   case $result in
     killed) killed=$((killed + 1)) ;;
     "build error") build_errors=$((build_errors + 1)) ;;
@@ -117,6 +136,7 @@ echo "mutants: $killed killed, $survived survived, $waived waived, $untested wit
 if [ "$build_errors" -ne 0 ] || [ "$gone" -ne 0 ]; then
   echo "mutants: rows with a build error or a lost line leave the table"
 fi
-if [ "$survived" -ne 0 ] || [ "$untested" -ne 0 ] || [ "$baseline_failed" -ne 0 ]; then
+if [ "$survived" -ne 0 ] || [ "$untested" -ne 0 ] || [ "$baseline_failed" -ne 0 ] ||
+  [ "$build_errors" -ne 0 ] || [ "$gone" -ne 0 ]; then
   exit 1
 fi
