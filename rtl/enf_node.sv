@@ -1,5 +1,6 @@
 module enf_node
   import enf_pkg::*;
+  import enf_scan_pkg::*;
 #(
     parameter bit ENABLE_COMPARE = 1'b1,
     // selects the bira, which is not built yet
@@ -30,9 +31,7 @@ module enf_node
 
     // scan chains and clock gate
     output logic [ChainCount-1:0] scan_si,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ChainCount-1:0] scan_so,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                  scan_en,
     output logic                  cg_en,
 
@@ -47,27 +46,30 @@ module enf_node
 
   localparam int unsigned IndexWidth = NodeIdWidth + 1;
 
-  logic                                 partition_rst_n;
-  enf_ring_word_t                       router_partition_word;
-  logic            [    IndexWidth-1:0] router_partition_index;
-  logic            [    GroupCount-1:0] cfg_router_groups;
+  logic                                     partition_rst_n;
+  enf_ring_word_t                           router_partition_word;
+  logic                [    IndexWidth-1:0] router_partition_index;
+  logic                [    GroupCount-1:0] cfg_router_groups;
 
-  logic            [     PageWidth-1:0] router_status_page;
-  logic            [     PageWidth-1:0] router_status_select;
-  logic                                 router_status_results_lost;
-  logic                                 router_status_enabled;
-  logic                                 router_status_powered;
-  logic            [     WordWidth-1:0] status_router_node_word;
-  logic            [     WordWidth-1:0] status_router_page_word;
-  logic            [     WordWidth-1:0] scan_router_return_mask;
-  logic            [     WordWidth-1:0] scan_router_return_data;
+  logic                [     PageWidth-1:0] router_status_page;
+  logic                [     PageWidth-1:0] router_status_select;
+  logic                                     router_status_results_lost;
+  logic                                     router_status_enabled;
+  logic                                     router_status_powered;
+  logic                [     WordWidth-1:0] status_router_node_word;
+  logic                [     WordWidth-1:0] status_router_page_word;
+  logic                [     WordWidth-1:0] scan_router_return_mask;
+  logic                [     WordWidth-1:0] scan_router_return_data;
 
-  enf_cfg_t                             cfg_status_config;
-  logic                                 cfg_status_valid;
-  logic                                 cfg_status_error;
-  enf_node_flags_t                      partition_status_flags;
-  logic            [PatternIdWidth-1:0] scan_status_held_pattern;
-  logic                                 scan_status_held_valid;
+  enf_cfg_t                                 cfg_status_config;
+  logic                                     cfg_status_valid;
+  logic                                     cfg_status_error;
+  enf_node_flags_t                          partition_status_flags;
+  logic                [PatternIdWidth-1:0] scan_status_held_pattern;
+  logic                                     scan_status_held_valid;
+  enf_scan_flags_t                          scan_status_flags;
+  enf_scan_results_t                        scan_status_results;
+  enf_scan_log_entry_t [  ScanLogDepth-1:0] scan_status_log;
 
   // always-on router
   enf_ring_router u_router (
@@ -107,11 +109,44 @@ module enf_node
       .cfg_router_groups(cfg_router_groups)
   );
 
+  // scan host, with the capture controller, comparator and fail log
+  enf_scan_host #(
+      .ENABLE_COMPARE(ENABLE_COMPARE)
+  ) u_scan (
+      .clk                     (clk),
+      .rst_n                   (partition_rst_n),
+      .router_scan_word        (router_partition_word),
+      .router_scan_enabled     (router_status_enabled),
+      .cfg_scan_config         (cfg_status_config),
+      .cfg_scan_valid          (cfg_status_valid),
+      // mbist engine and repair actions, not yet built
+      .mbist_scan_busy         (1'b0),
+      .repair_scan_clear       (1'b0),
+      .scan_router_return_mask (scan_router_return_mask),
+      .scan_router_return_data (scan_router_return_data),
+      .scan_si                 (scan_si),
+      .scan_so                 (scan_so),
+      .scan_en                 (scan_en),
+      .cg_en                   (cg_en),
+      .scan_status_held_pattern(scan_status_held_pattern),
+      .scan_status_held_valid  (scan_status_held_valid),
+      .scan_status_flags       (scan_status_flags),
+      .scan_status_results     (scan_status_results),
+      .scan_status_log         (scan_status_log)
+  );
+
   // status pages
   always_comb begin
-    partition_status_flags              = '0;
-    partition_status_flags.config_valid = cfg_status_valid;
-    partition_status_flags.config_error = cfg_status_error;
+    partition_status_flags                    = '0;
+    partition_status_flags.config_valid       = cfg_status_valid;
+    partition_status_flags.config_error       = cfg_status_error;
+    partition_status_flags.results_pending    = scan_status_flags.results_pending;
+    partition_status_flags.scan_fail          = scan_status_flags.scan_fail;
+    partition_status_flags.invalid_pattern    = scan_status_flags.invalid_pattern;
+    partition_status_flags.unobserved_pattern = scan_status_flags.unobserved_pattern;
+    partition_status_flags.capture_overrun    = scan_status_flags.capture_overrun;
+    partition_status_flags.fail_log_overflow  = scan_status_flags.fail_log_overflow;
+    partition_status_flags.stream_error       = scan_status_flags.stream_error;
   end
 
   enf_node_status u_status (
@@ -125,22 +160,11 @@ module enf_node
       .cfg_status_config         (cfg_status_config),
       .scan_status_held_pattern  (scan_status_held_pattern),
       .scan_status_held_valid    (scan_status_held_valid),
+      .scan_status_results       (scan_status_results),
+      .scan_status_log           (scan_status_log),
       .status_router_node_word   (status_router_node_word),
       .status_router_page_word   (status_router_page_word)
   );
-
-  // scan host, not yet built
-  assign scan_si = '0;
-  assign scan_router_return_mask = '0;
-  assign scan_router_return_data = '0;
-  assign scan_status_held_pattern = '0;
-  assign scan_status_held_valid = 1'b0;
-
-  // capture controller, not yet built
-  assign scan_en = 1'b0;
-  assign cg_en = 1'b0;
-
-  // response comparator and fail log, not yet built, so their status flags stay low
 
   // mbist engine, not yet built
   assign mem_req = '0;

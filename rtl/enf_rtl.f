@@ -1,5 +1,6 @@
 rtl/enf_pkg.sv
 rtl/enf_ingress_pkg.sv
+rtl/enf_scan_pkg.sv
 rtl/enf_sync.sv
 rtl/enf_reset_sync.sv
 rtl/enf_ram_1r1w.sv
@@ -11,6 +12,15 @@ rtl/enf_ingress_check.sv
 rtl/enf_ingress_ctrl.sv
 rtl/enf_ingress_errors.sv
 rtl/enf_ingress.sv
+rtl/enf_scan_host_frame.sv
+rtl/enf_scan_host_list.sv
+rtl/enf_scan_host_pattern.sv
+rtl/enf_capture_ctrl.sv
+rtl/enf_scan_host_shift.sv
+rtl/enf_scan_host_return.sv
+rtl/enf_response_compare.sv
+rtl/enf_fail_log.sv
+rtl/enf_scan_host.sv
 rtl/enf_node_cfg.sv
 rtl/enf_node_status.sv
 rtl/enf_ring_router.sv
