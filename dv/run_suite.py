@@ -45,12 +45,12 @@ def seed_of(name):
     return zlib.crc32(name.encode()) % 2147483646 + 1
 
 
-def run_test(test, images, logs, timeout):
+def run_test(test, images, logs, timeout, extra_plusargs):
     binary = os.path.join(images, test["image"], "sim")
     log_path = os.path.join(logs, test["name"] + ".log")
     if not os.access(binary, os.X_OK):
         return "fail", f"image {test['image']} missing (build error?)", 0.0, None
-    plusargs = list(test["plusargs"])
+    plusargs = list(test["plusargs"]) + extra_plusargs
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
         plusargs.append(f"+verilator+seed+{seed_of(test['name'])}")
     command = [binary, "+verilator+rand+reset+2"] + plusargs
@@ -89,6 +89,8 @@ def main():
     parser.add_argument("--timeout", type=float, default=600.0)
     parser.add_argument("--only", action="append", default=[], help="run only this test")
     parser.add_argument("--results", help="write name, status and outcome of each test here")
+    parser.add_argument("--plusargs", action="append", default=[],
+                        help="plusargs added after those of every test, separated by spaces")
     args = parser.parse_args()
 
     if not os.path.isfile(args.suite):
@@ -105,10 +107,12 @@ def main():
             print(f"FAIL  {name}: not in {args.suite}")
         tests = [test for test in tests if test["name"] in args.only]
     os.makedirs(args.logs, exist_ok=True)
+    extra_plusargs = [arg for group in args.plusargs for arg in group.split()]
 
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_test, test, args.images, args.logs, args.timeout): test
+        futures = {pool.submit(run_test, test, args.images, args.logs, args.timeout,
+                               extra_plusargs): test
                    for test in tests}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]

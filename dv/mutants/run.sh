@@ -40,6 +40,7 @@ for test in $tests; do
     "build/mutants/baseline/sim/$image/sim" > "$work/baseline-$test.build" 2>&1
   (cd "$root" && python3 dv/run_suite.py --suite "$suite" --images build/mutants/baseline/sim \
     --logs build/mutants/baseline/logs --only "$test" --timeout "$timeout" \
+    --plusargs +core_patterns=build/mutants/baseline/cores \
     --results "$work/baseline-$test.tsv") > /dev/null 2>&1
   outcome=$(awk -F'\t' '{ print $3 }' "$work/baseline-$test.tsv" 2>/dev/null)
   if [ "$outcome" != "pass" ]; then
@@ -67,6 +68,11 @@ judge() {
       *) ln -s "$entry" "$dir/$(basename "$entry")" ;;
     esac
   done
+
+  # the test cores do not depend on the design, so every copy shares those of the baseline
+  mkdir -p "$dir/build"
+  ln -s "$work/baseline/cores" "$dir/build/cores"
+  ln -s "$work/baseline/venv" "$dir/build/venv"
   if ! python3 "$here/mutants.py" apply "$dir/$file" "$line" "$old" "$new" > /dev/null 2>&1; then
     result="line gone"
   else
@@ -76,7 +82,8 @@ judge() {
       result="build error"
     else
       (cd "$dir" && python3 "$root/dv/run_suite.py" --suite "$suite" --images build/sim \
-        --logs logs --only "$test" --timeout "$timeout" --results result.tsv) > /dev/null 2>&1
+        --logs logs --only "$test" --timeout "$timeout" --plusargs +core_patterns=build/cores \
+        --results result.tsv) > /dev/null 2>&1
       case $(awk -F'\t' '{ print $3 }' "$dir/result.tsv" 2>/dev/null) in
         fail) result="killed" ;;
         pass) result="survived" ;;

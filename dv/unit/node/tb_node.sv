@@ -665,8 +665,8 @@ module tb_node;
            expected_word[HookSlot]
            ));
     end
-    if (node_sched_request !== '0 || node_regs_irq !== '0 || scan_si !== '0 ||
-        scan_en !== '0 || cg_en !== '0 || mem_req !== '0 || mem_repair !== '0) begin
+    if (node_sched_request !== '0 || node_regs_irq !== '0 || mem_req !== '0 ||
+        mem_repair !== '0) begin
       fail($sformatf("edge %0d outputs of absent units not inactive", edge_count));
     end
   endfunction

@@ -1,0 +1,66 @@
+package enf_chain_pkg;
+  import enf_pkg::*;
+
+  timeunit 1ps; timeprecision 1ps;
+
+  // chain model kinds, as the reference model numbers them
+  localparam int ChainBuffer = 0;
+  localparam int ChainTileCore = 1;
+  localparam int ChainPartCore = 2;
+  localparam int DefaultChainLength = 16;
+
+  // gate-level cores sit on the first tiles and on the first two other partitions
+  localparam int TileCoreNodes = 8;
+  localparam int TileCoreChains = 4;
+  localparam int PartCoreChains = 3;
+
+  // stuck-at fault of one tile core, as the pattern file names it
+  localparam int FaultTileNode = 5;
+  localparam string TileFaultNet = "sum_ab_4";
+  localparam int TileFaultValue = 0;
+
+  int chain_kind[MaxNodeCount];
+  int chain_length[MaxNodeCount];
+  int chain_generation[MaxNodeCount];
+  bit tile_fault_enable;
+
+  function automatic int first_part_core(input int node_count);
+    return (node_count > 48) ? 48 : node_count - 2;
+  endfunction
+
+  function automatic bit has_tile_core(input int node, input int node_count);
+    return node < TileCoreNodes && node < first_part_core(node_count);
+  endfunction
+
+  function automatic bit has_part_core(input int node, input int node_count);
+    return node >= first_part_core(node_count) && node < first_part_core(node_count) + 2;
+  endfunction
+
+  // scan interface as seen at every node, for the scan checker
+  typedef enum int {
+    SEEN_SHIFT,
+    SEEN_PULSE,
+    SEEN_ENABLE
+  } enf_scan_seen_e;
+
+  typedef struct {
+    enf_scan_seen_e        kind;
+    longint                cycle;
+    logic [ChainCount-1:0] vector;
+    bit                    value;
+  } enf_scan_seen_t;
+
+  bit scan_recording;
+  enf_scan_seen_t seen[MaxNodeCount][$];
+
+  function automatic void record(input int node, input enf_scan_seen_e kind, input longint cycle,
+                                 input logic [ChainCount-1:0] vector, input bit value);
+    enf_scan_seen_t entry;
+    entry.kind   = kind;
+    entry.cycle  = cycle;
+    entry.vector = vector;
+    entry.value  = value;
+    seen[node].push_back(entry);
+  endfunction
+
+endpackage
