@@ -27,7 +27,8 @@ First review
      - Every node returns data in a return field of its own. CFG refuses a
        return field that overlaps the node's own fields, and the
        specification states the chip-wide rule for fields read downstream.
-     - not yet written
+     - ``top_scan_return``, which also checks that CFG refuses an
+       overlapping return field
    * - R2
      - A bad trailer on the packet that loads pattern N and unloads N-1
        marked only N invalid, so a real fail of N-1 was dropped. The compare
@@ -37,7 +38,7 @@ First review
      - Both the loaded and the unloaded pattern become invalid. Every result
        carries the tag of the pattern whose shift produced it, and the
        verdict is applied by tag.
-     - not yet written
+     - ``top_scan_crc``
    * - R3
      - The egress chose its output by the current owner. After ownership
        moved, an AXI4-Stream status request left on the test port, its
@@ -46,7 +47,8 @@ First review
      - high
      - The ring word carries its source port, and the egress routes and
        returns credits by source.
-     - top-level test ``top_source_routing``
+     - ``top_source_routing``, test-port side only. The AXI4-Stream
+       direction waits for that port.
    * - R4
      - A 64-word credit loop was shorter than the round trip of about 70
        cycles, which capped AXI4-Stream throughput near 93 %. A TREADY held
@@ -73,7 +75,7 @@ First review
      - The prefix carries the unload index. The node holds the index of the
        pattern in its chains with a valid bit and compares only on a match.
        Otherwise it reports the pattern unobserved.
-     - not yet written
+     - ``top_scan_lost``
    * - R7
      - A burn stopped by a read-back mismatch left a partial record, which
        loaded a wrong row or stopped every later load at its parity error.
@@ -97,7 +99,7 @@ First review
      - high
      - Expected and mask data come from fields of their own in the same
        words, so the example uses 24 bits at div 8.
-     - not yet written
+     - ``top_efficiency`` in make targets
    * - R10
      - Measuring every target at full size in every build did not fit the CI
        time. The payload run on 48 tiles with real shift arrays took 2.46
@@ -109,7 +111,8 @@ First review
        builds run at a small node count. The BIRA target runs at the BIRA
        unit testbench with fail records in March order, and a few maps go
        through the whole March path at the top.
-     - not yet written
+     - CI time of make test in the README. ``top_efficiency`` in make
+       targets.
 
 Second review
 =============
@@ -136,7 +139,7 @@ is closed by a rule of Enif-PSN interface specification.
        the first arrived in sequence with a good trailer. Otherwise the
        pattern is invalid and ``stream_error`` is set (section Pattern
        validity).
-     - not yet written
+     - ``top_scan_segments``
    * - 2
      - A burn, a fuse load or a soft repair runs while an MBIST session is
        allocating slots, or two such commands overlap, so slots that the BIRA
@@ -156,7 +159,7 @@ is closed by a rule of Enif-PSN interface specification.
        cycles after its trailer, and the node status word has
        ``results_pending`` while a result awaits its verdict or the log queue
        is not empty (section Settling and results_pending).
-     - not yet written
+     - ``top_scan_pending``
    * - 4
      - A burned slot left the result store before it reached the repair
        register as fused, so the next test saw it free and allocated it
@@ -182,4 +185,4 @@ is closed by a rule of Enif-PSN interface specification.
      - The always-on ``results_lost`` bit is set at power-off and reported
        in every status word of the node until it is cleared (section
        Partition power).
-     - top-level test ``top_power_cycle_lost``
+     - ``top_power_cycle_lost`` and ``top_scan_lost``

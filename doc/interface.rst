@@ -473,7 +473,9 @@ early (error 7, 8 or 9), the ingress closes it with a trailer whose
 ``trailer_ok`` is low and whose data is zero. For error 8, the word with
 ``axis_in_tlast`` high becomes that trailer. A header that carries
 ``axis_in_tlast`` with a length above zero never enters the ring and is counted
-as error 8 with that header. For errors 7 and 9 the trailer takes the next cycle.
+as error 8 with that header. For error 7 the trailer takes the place of the idle
+word that completes the limit, and for error 9 the place of the cycle in which
+the abort is seen.
 After error 7 the remaining
 words of an AXI4-Stream packet are discarded through the word with
 ``axis_in_tlast`` high, and those of a TAP packet through the word with
@@ -597,8 +599,9 @@ A CFG packet carries three payload words (``enf_cfg_t``).
      - ``groups``
      - Group membership mask. Bit g set makes the node a member of group g.
 
-A configuration with mode 0 is always legal, and its other fields are stored
-but not checked. Any other mode needs reserved bits zero, ``width`` 1 to 8,
+Every mode needs the reserved bits of W0 and W1 zero. A configuration with
+mode 0 needs nothing else, and its other fields are stored but not checked. Any
+other mode also needs ``width`` 1 to 8,
 ``chain_count`` 1 to 64, ``chain_length`` at least 1, ``div`` 1 to 64, ``div ×
 width`` at least ``chain_count``, ``pulse_count`` 1 to 4, ``pulse_spacing`` at
 least 1, and every field that the mode uses inside the word (offset plus width
@@ -833,7 +836,13 @@ list, because a bad packet corrupts both the stimulus of the pattern that it
 loads and the expected and mask data of the pattern that it unloads. The same
 holds for a STREAM packet that an MBIST session makes the node ignore, which
 also sets ``stream_error``, and for a packet that is cut by the node becoming
-unavailable.
+unavailable. A segment out of sequence counts as a failed pattern of its own
+and appends its indices in the same way, except a later segment of the pattern
+that has just failed (same indices and valid flags), which appends nothing
+more. A pattern whose first segment was lost is therefore still reported. A segment out
+of sequence is still shifted, with the shift numbers that its
+``segment_start_shift`` gives, but it is not compared and its return field
+passes unchanged.
 
 Every compare result and fail-log entry carries the tag of the pattern whose
 shift produced it, and the pattern's verdict is applied by that tag, never by
