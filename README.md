@@ -76,7 +76,8 @@ time with kyupy 0.0.5 in a virtual environment in the build folder. The requirem
 | 3. BIRA repair rate | at least 99% of 10,000 maps | not measured, BIRA not built | none yet |
 | 4. Repair load | within 4,096 cycles | not measured, distributor not built | none yet |
 
-`make test` takes about CI_TEST_TIME in CI. No synthesis or layout has been run on the block
+In `.ci/run` on an 8-core machine, `make test` took 604 s, including the image builds
+clean) and `make mutants` 550 s; the whole run took 20 minutes. No synthesis or layout has been run on the block
 (`make synth` and `make pnr` do not exist yet), so the 384 MHz clock is not yet shown.
 
 ## Known issues
@@ -103,4 +104,10 @@ time with kyupy 0.0.5 in a virtual environment in the build folder. The requirem
   pulse, the capture start when a held shift pulses in the two cycles after shifting resumes,
   the rest of a packet after a capture overrun, whether a first segment with a bad trailer adds
   to the unobserved list, and `results_pending` while a pattern waits for its next segment.
+- Two statements of the specification do not hold in every case. A shift held through a capture
+  window pulses at the end of the window, so its results can settle later than 32 cycles after
+  its packet's trailer. With a short settle count, returned data is exact only when the tester
+  keeps the minimum capture gap.
+- The inputs that make a node ignore STREAM and CAPTURE during an MBIST session, and the clear of
+  REPAIR action 3, are tied off until those units exist, so that logic is untested.
 - kyupy 0.0.5 is used instead of 0.0.6 (see Use).
