@@ -76,9 +76,9 @@ time with kyupy 0.0.5 in a virtual environment in the build folder. The requirem
 | 3. BIRA repair rate | at least 99% of 10,000 maps | not measured, BIRA not built | none yet |
 | 4. Repair load | within 4,096 cycles | not measured, distributor not built | none yet |
 
-In `.ci/run` on an 8-core machine, `make test` took 604 s, including the image builds
-clean) and `make mutants` 550 s; the whole run took 20 minutes. No synthesis or layout has been run on the block
-(`make synth` and `make pnr` do not exist yet), so the 384 MHz clock is not yet shown.
+In `.ci/run` on an 8-core machine, `make test` took 604 s including the image builds, and
+`make mutants` took 550 s. No synthesis or layout has been run on the block (`make synth` and
+`make pnr` do not exist yet), so the 384 MHz clock is not yet shown.
 
 ## Known issues
 
