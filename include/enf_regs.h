@@ -31,7 +31,7 @@
 #define ENF_REG_ANALYZE2               0x088u
 #define ENF_REG_NODE_PAGE              0x090u
 
-/* reset values */
+/* reset values, the enables of nodes at or above NODE_COUNT read as zero */
 #define ENF_ID_MARKER_VALUE            0x454Eu
 #define ENF_CONTROL_RESET              0x00000000u
 #define ENF_RELEASE_TIME_RESET         0x00000010u
@@ -42,6 +42,7 @@
 #define ENF_ERRORS2_RESET              0x00000000u
 #define ENF_LAST_ERROR_RESET           0x00000000u
 #define ENF_LAST_ERROR_HEADER_RESET    0x00000000u
+#define ENF_ERROR_CLEAR_RESET          0x00000000u
 #define ENF_NODE_ENABLE0_RESET         0xFFFFFFFFu
 #define ENF_NODE_ENABLE1_RESET         0xFFFFFFFFu
 #define ENF_NODE_IRQ0_RESET            0x00000000u
@@ -50,6 +51,7 @@
 #define ENF_IRQ_ENABLE_RESET           0x00000000u
 #define ENF_BIST_CAP_RESET             0x00000008u
 #define ENF_BIST_STATUS_RESET          0x00000000u
+#define ENF_COMMAND_RESET              0x00000000u
 #define ENF_COMMAND_ERRORS_RESET       0x00000000u
 #define ENF_FUSE_STATUS_RESET          0x00000000u
 #define ENF_FUSE_PULSE_RESET           0x00000F00u
@@ -128,6 +130,7 @@
 #define ENF_IRQ_COMMAND_DONE_MASK      0x00000004u
 #define ENF_IRQ_COMMAND_ERROR_MASK     0x00000008u
 #define ENF_IRQ_BIST_IDLE_MASK         0x00000010u
+#define ENF_IRQ_ALL_MASK               0x0000001Fu
 
 /* scheduler */
 #define ENF_BIST_CAP_VALUE_SHIFT       0u
@@ -242,6 +245,20 @@
 #define ENF_ACTION_SOFT_REPAIR             1u
 #define ENF_ACTION_CLEAR_BIRA              2u
 #define ENF_ACTION_CLEAR_RESULTS           3u
+
+/* node command error codes, page 4 word 1 */
+#define ENF_NODE_CMD_ERR_SHIFT             9u
+#define ENF_NODE_CMD_ERR_MASK              0x00001E00u
+#define ENF_NODE_CMD_ERR_COUNT_SHIFT       16u
+#define ENF_NODE_CMD_ERR_COUNT_MASK        0x00FF0000u
+#define ENF_CMD_ERR_NONE                   0u
+#define ENF_CMD_ERR_SCAN_BUSY              1u
+#define ENF_CMD_ERR_SESSION_BUSY           2u
+#define ENF_CMD_ERR_ILLEGAL                3u
+#define ENF_CMD_ERR_ACTION_BUSY            4u
+#define ENF_CMD_ERR_NO_BIRA                5u
+#define ENF_CMD_ERR_ACTION_CODE            6u
+#define ENF_CMD_ERR_STOPPED                7u
 
 /* node interrupts */
 #define ENF_NODE_IRQ_MBIST_DONE_MASK       0x00000001u

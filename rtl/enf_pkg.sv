@@ -60,7 +60,7 @@ package enf_pkg;
   localparam logic [7:0] UnavailableMarker = 8'h5A;
 
   // register reset values
-  localparam int unsigned IngressResetStages = 6;
+  localparam int unsigned IngressResetStages = 4;
   localparam logic [CounterWidth-1:0] ReleaseTimeReset = 16'd16;
   localparam logic [CounterWidth-1:0] StallLimitReset = 16'd1024;
 
@@ -284,9 +284,10 @@ package enf_pkg;
     logic results_pending;
   } enf_node_flags_t;
 
+  // undefined marks codes 6 to 15 or a set reserved bit, which are only counted
   typedef struct packed {
     logic          valid;
-    logic          last;
+    logic          undefined;
     enf_ctrl_cmd_e command;
   } enf_ctrl_cmd_t;
 
@@ -301,8 +302,14 @@ package enf_pkg;
   } enf_ingress_errors_t;
 
   // control ring
+  typedef enum logic {
+    CTRL_REQUESTER_APB  = 1'b0,
+    CTRL_REQUESTER_FUSE = 1'b1
+  } enf_ctrl_requester_e;
+
   typedef struct packed {
     logic                     valid;
+    enf_ctrl_requester_e      requester;
     enf_ctrl_ring_op_e        op;
     logic [NodeIdWidth-1:0]   node;
     logic [CtrlAddrWidth-1:0] addr;
@@ -310,6 +317,34 @@ package enf_pkg;
     logic                     response;
     logic                     error;
   } enf_ctrl_word_t;
+
+  typedef struct packed {
+    logic                     valid;
+    enf_ctrl_ring_op_e        op;
+    logic [NodeIdWidth-1:0]   node;
+    logic [CtrlAddrWidth-1:0] addr;
+    logic [WordWidth-1:0]     data;
+  } enf_ctrl_req_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 error;
+    logic [WordWidth-1:0] data;
+  } enf_ctrl_resp_t;
+
+  // node register addresses
+  localparam logic [CtrlAddrWidth-1:0] NodeRegInfo = 7'h00;
+  localparam logic [CtrlAddrWidth-1:0] NodeRegStatus = 7'h01;
+  localparam logic [CtrlAddrWidth-1:0] NodeRegIrqStatus = 7'h02;
+  localparam logic [CtrlAddrWidth-1:0] NodeRegIrqEnable = 7'h03;
+  localparam logic [CtrlAddrWidth-1:0] NodeRegUnrepairable = 7'h04;
+  localparam logic [CtrlAddrWidth-1:0] NodeRegRepairClear = 7'h05;
+  localparam logic [CtrlAddrWidth-1:0] NodeRegCfgStage0 = 7'h08;
+  localparam logic [CtrlAddrWidth-1:0] NodeRegCfgCommit = 7'h0B;
+  localparam logic [CtrlAddrWidth-1:0] NodeRegAction = 7'h0C;
+  localparam logic [CtrlAddrWidth-1:0] NodeRegStoreRemove = 7'h0D;
+  localparam logic [CtrlAddrWidth-1:0] NodeRegPage = 7'h10;
+  localparam logic [CtrlAddrWidth-1:0] NodeRegRepair = 7'h40;
 
   // memories
   typedef struct packed {
@@ -361,6 +396,110 @@ package enf_pkg;
     logic [RepairSlots-1:0] fused;
     enf_repair_reg_t        slots;
   } enf_repair_state_t;
+
+  // memory test
+  localparam int unsigned BackgroundCount = 4;
+  localparam int unsigned MarchElementIdWidth = 3;
+  localparam int unsigned LaneCountWidth = 3;
+  localparam int unsigned BistCapWidth = 9;
+  localparam int unsigned CmdErrorWidth = 4;
+
+  typedef enum logic [CmdErrorWidth-1:0] {
+    CMD_ERR_NONE         = 4'd0,
+    CMD_ERR_SCAN_BUSY    = 4'd1,
+    CMD_ERR_SESSION_BUSY = 4'd2,
+    CMD_ERR_ILLEGAL      = 4'd3,
+    CMD_ERR_ACTION_BUSY  = 4'd4,
+    CMD_ERR_NO_BIRA      = 4'd5,
+    CMD_ERR_ACTION_CODE  = 4'd6,
+    CMD_ERR_STOPPED      = 4'd7
+  } enf_cmd_error_e;
+
+  typedef enum logic [1:0] {
+    BG_SOLID        = 2'd0,
+    BG_CHECKERBOARD = 2'd1,
+    BG_ROW_STRIPE   = 2'd2,
+    BG_COLUMN       = 2'd3
+  } enf_background_e;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [MemIdWidth-1:0] memory;
+  } enf_lane_event_t;
+
+  typedef struct packed {
+    logic           valid;
+    enf_cmd_error_e code;
+  } enf_cmd_error_t;
+
+  typedef struct packed {
+    logic                           valid;
+    enf_background_e                background;
+    logic [MarchElementIdWidth-1:0] element;
+    logic                           multi;
+    logic                           column1_valid;
+    logic                           column0_valid;
+    logic [MemIdWidth-1:0]          memory;
+    logic [RowWidth-1:0]            row;
+    logic [MemAddrWidth-1:0]        address;
+    logic [ColumnWidth-1:0]         column1;
+    logic [ColumnWidth-1:0]         column0;
+  } enf_mem_log_entry_t;
+
+  typedef struct packed {
+    logic [LaneCountWidth-1:0] lanes_requested;
+    logic [LaneCountWidth-1:0] lanes_granted;
+    logic                      busy;
+    logic                      done;
+    logic                      fail;
+    enf_cmd_error_e            last_error;
+    logic [7:0]                error_count;
+    logic [MemPerNode-1:0]     select;
+    logic [MemPerNode-1:0]     tested;
+    logic [MemPerNode-1:0]     failed;
+    logic [4:0]                log_count;
+    logic [7:0]                log_overflow;
+    logic [WordWidth-1:0]      setup;
+  } enf_mbist_status_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [MemIdWidth-1:0] memory;
+    logic                  failed;
+    logic                  repairable;
+    enf_repair_reg_t       slots;
+  } enf_bira_result_t;
+
+  typedef struct packed {
+    logic            repairable;
+    enf_repair_reg_t slots;
+  } enf_store_entry_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [MemIdWidth-1:0]  memory;
+    logic [RepairSlots-1:0] mask;
+  } enf_store_remove_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [MemIdWidth-1:0] memory;
+    logic [1:0]            slot;
+    logic                  enable;
+    logic                  fused;
+    logic [RowWidth-1:0]   address;
+  } enf_slot_merge_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic               reserved_set;
+    enf_repair_action_e code;
+  } enf_action_req_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic [3:0] code;
+  } enf_command_req_t;
 
   typedef struct packed {
     logic                     done;
