@@ -18,14 +18,11 @@ module enf_fifo_sync_checker #(
   logic push_fire;
   logic pop_fire;
 
-  // nothing is checked before the first reset, because the state is random until then
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   assign push_fire = push_valid && push_ready;
   assign pop_fire  = pop_valid && pop_ready;

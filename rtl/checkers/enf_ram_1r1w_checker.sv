@@ -12,14 +12,11 @@ module enf_ram_1r1w_checker #(
 
   logic reset_seen;
 
-  // nothing is checked before the first reset, because the state is random until then
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   default clocking @(posedge clk);
   endclocking

@@ -3,7 +3,8 @@ module enf_reset_sync_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic rst_sync_n
+    input logic rst_sync_n,
+    input logic rst_released
 );
 
   localparam int unsigned EdgeWidth = $clog2(STAGES + 1);
@@ -11,14 +12,11 @@ module enf_reset_sync_checker #(
   logic                 reset_seen;
   logic [EdgeWidth-1:0] release_edges_q;
 
-  // nothing is checked before the first reset, because the state is random until then
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   // edges since the input was released
   always_ff @(posedge clk or negedge rst_n) begin
@@ -33,12 +31,17 @@ module enf_reset_sync_checker #(
   a_release_after_stages :
   assert property (@(posedge clk) reset_seen |-> rst_sync_n == (release_edges_q == EdgeWidth'(STAGES)));
 
+  // the release flag is a copy of the last stage
+  a_released_with_reset :
+  assert property (@(posedge clk) reset_seen |-> rst_released == rst_sync_n);
+
 endmodule
 
 bind enf_reset_sync enf_reset_sync_checker #(
     .STAGES(STAGES)
 ) u_enf_reset_sync_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .rst_sync_n(rst_sync_n)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rst_sync_n  (rst_sync_n),
+    .rst_released(rst_released)
 );

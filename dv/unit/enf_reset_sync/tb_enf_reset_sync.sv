@@ -4,6 +4,8 @@ module tb_enf_reset_sync;
   logic        rst_n;
   logic        rst_sync_n;
   logic        rst_long_sync_n;
+  logic        rst_released;
+  logic        rst_long_released;
 
   int unsigned cycles;
   int unsigned cycle_limit;
@@ -15,17 +17,19 @@ module tb_enf_reset_sync;
   time         last_rise;
 
   enf_reset_sync u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rst_sync_n  (rst_sync_n),
+      .rst_released(rst_released)
   );
 
   enf_reset_sync #(
       .STAGES(6)
   ) u_dut_long (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(rst_long_sync_n)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rst_sync_n  (rst_long_sync_n),
+      .rst_released(rst_long_released)
   );
 
   initial begin
@@ -55,6 +59,11 @@ module tb_enf_reset_sync;
                rst_long_sync_n, edges_released, $time);
       errors++;
     end
+    if (rst_released != (edges_released >= 2) || rst_long_released != (edges_released >= 6)) begin
+      $display("TEST FAILED: release flags %0b %0b after %0d released edges at %0t", rst_released,
+               rst_long_released, edges_released, $time);
+      errors++;
+    end
     if (rst_n) begin
       edges_released++;
       if (edges_released == 2) begin
@@ -67,7 +76,7 @@ module tb_enf_reset_sync;
   always @(negedge rst_n) begin
     edges_released = 0;
     #1;
-    if (rst_sync_n || rst_long_sync_n) begin
+    if (rst_sync_n || rst_long_sync_n || rst_released || rst_long_released) begin
       $display("TEST FAILED: output still high 1 ns after reset at %0t", $time);
       errors++;
     end
