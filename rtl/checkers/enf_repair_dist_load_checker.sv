@@ -1,0 +1,73 @@
+module enf_repair_dist_load_checker
+  import enf_pkg::*;
+  import enf_fuse_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     load_fuse_read_valid,
+    input logic [FuseAddrWidth-1:0] load_fuse_read_addr,
+    input logic                     fuse_load_read_ready,
+    input logic                     fuse_load_data_valid
+);
+
+  // properties sample the reset synchronously, the design resets asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+
+  logic reset_seen;
+
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || !reset_seen);
+
+  logic read_fire;
+  logic in_flight_q;
+
+  assign read_fire = load_fuse_read_valid && fuse_load_read_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= 1'b0;
+    end else if (read_fire || fuse_load_data_valid) begin
+      in_flight_q <= read_fire;
+    end
+  end
+
+  // request held with its address until taken
+  a_request_held :
+  assert property (load_fuse_read_valid && !fuse_load_read_ready |=>
+      load_fuse_read_valid && $stable(
+      load_fuse_read_addr
+  ));
+
+  // one read in flight, the next may leave with the answer
+  a_one_in_flight :
+  assert property (read_fire |-> !in_flight_q || fuse_load_data_valid);
+
+  a_answer_for_read :
+  assert property (fuse_load_data_valid |-> in_flight_q);
+
+  c_wait :
+  cover property (load_fuse_read_valid && !fuse_load_read_ready);
+
+  c_back_to_back :
+  cover property (read_fire && fuse_load_data_valid);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind enf_repair_dist_load enf_repair_dist_load_checker u_enf_repair_dist_load_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .load_fuse_read_valid(load_fuse_read_valid),
+    .load_fuse_read_addr (load_fuse_read_addr),
+    .fuse_load_read_ready(fuse_load_read_ready),
+    .fuse_load_data_valid(fuse_load_data_valid)
+);
