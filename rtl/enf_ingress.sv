@@ -7,6 +7,7 @@ module enf_ingress
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_released,
 
     // test port
     input logic                 tp_in_valid,
@@ -34,6 +35,7 @@ module enf_ingress
     output enf_ring_word_t      ingress_ring_word,
     output enf_owner_e          ingress_regs_owner,
     output enf_ingress_errors_t ingress_regs_errors,
+    output logic                ingress_regs_error_event,
     output enf_ctrl_cmd_t       ingress_fuse_command
 );
 
@@ -66,6 +68,7 @@ module enf_ingress
   ) u_owner (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .rst_released             (rst_released),
       .tp_in_valid              (tp_in_valid),
       .tp_in_data               (tp_in_data),
       .tap_ingress_word         (tap_ingress_word),
@@ -152,7 +155,8 @@ module enf_ingress
       .owner_check_drop_q       (owner_check_drop_q),
       .ctrl_errors_clear        (ctrl_errors_clear),
       .regs_ingress_clear_errors(regs_ingress_clear_errors),
-      .ingress_regs_errors      (ingress_regs_errors)
+      .ingress_regs_errors      (ingress_regs_errors),
+      .ingress_regs_error_event (ingress_regs_error_event)
   );
 
 endmodule

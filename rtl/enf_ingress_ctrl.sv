@@ -44,10 +44,12 @@ module enf_ingress_ctrl
   logic                                 page_zero_q;
   logic                                 select_enable;
   enf_ctrl_cmd_e                        command_q;
+  logic                                 command_reserved_q;
   logic                                 command_enable;
 
   logic                                 command_fire;
   logic                                 command_defined;
+  logic                                 command_undefined;
   enf_ctrl_cmd_t                        fuse_command_d;
   logic          [       WordWidth-1:0] page_word;
 
@@ -105,9 +107,11 @@ module enf_ingress_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      command_q <= CTRL_NOP;
+      command_q          <= CTRL_NOP;
+      command_reserved_q <= 1'b0;
     end else if (command_enable) begin
-      command_q <= enf_ctrl_cmd_e'(port_select);
+      command_q          <= enf_ctrl_cmd_e'(port_select);
+      command_reserved_q <= frame_check_word_q.data[WordWidth-1:4] != '0;
     end
   end
 
@@ -138,7 +142,7 @@ module enf_ingress_ctrl
   assign ctrl_check_fill_valid = payload_seen && status_frame_q && index_q != '0;
   assign ctrl_check_fill_data = page_zero_q ? page_word : '0;
 
-  // commands on a good trailer, undefined codes are ignored
+  // commands on a good trailer, undefined ones go to the queue to be counted
   assign command_fire = trailer_seen && command_frame_q && check_ctrl_trailer_ok;
 
   always_comb begin
@@ -148,13 +152,14 @@ module enf_ingress_ctrl
     endcase
   end
 
-  assign ctrl_errors_clear = command_fire && command_q == CTRL_CLEAR_ERRORS;
+  assign command_undefined = command_reserved_q || command_q > CTRL_CLEAR_ERRORS;
+  assign ctrl_errors_clear = command_fire && command_q == CTRL_CLEAR_ERRORS && !command_reserved_q;
 
   always_comb begin
     fuse_command_d = '0;
-    if (command_fire && command_defined) begin
-      fuse_command_d.valid   = 1'b1;
-      fuse_command_d.last    = 1'b1;
+    if (command_fire && (command_defined || command_undefined)) begin
+      fuse_command_d.valid = 1'b1;
+      fuse_command_d.undefined = command_undefined;
       fuse_command_d.command = command_q;
     end
   end

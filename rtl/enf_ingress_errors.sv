@@ -11,7 +11,8 @@ module enf_ingress_errors
     input logic                              ctrl_errors_clear,
     input logic                              regs_ingress_clear_errors,
 
-    output enf_ingress_errors_t ingress_regs_errors
+    output enf_ingress_errors_t ingress_regs_errors,
+    output logic                ingress_regs_error_event
 );
 
   enf_ingress_errors_t errors_q;
@@ -25,6 +26,7 @@ module enf_ingress_errors
   logic                framing_event;
   logic                ownership_event;
   logic                check_event;
+  logic                event_q;
 
   function automatic logic [CounterWidth-1:0] saturating_increment(
       input logic [CounterWidth-1:0] count);
@@ -93,5 +95,16 @@ module enf_ingress_errors
   end
 
   assign ingress_regs_errors = errors_q;
+
+  // interrupt pulse, in the cycle the counters show the error
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= 1'b0;
+    end else begin
+      event_q <= check_event || ownership_event;
+    end
+  end
+
+  assign ingress_regs_error_event = event_q;
 
 endmodule

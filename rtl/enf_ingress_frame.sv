@@ -64,7 +64,9 @@ module enf_ingress_frame
   // stall counter, source-idle cycles inside a packet
   assign stall_idle = state_q != FRAME_IDLE && owner_frame_idle;
   assign stall_count_next = {1'b0, stall_count_q} + 1'b1;
-  assign stall_expire = stall_idle && stall_count_next >= {1'b0, regs_ingress_stall_limit};
+  // a limit of 0 disables it
+  assign stall_expire = stall_idle && regs_ingress_stall_limit != '0 &&
+      stall_count_next >= {1'b0, regs_ingress_stall_limit};
 
   always_comb begin
     if (stall_idle && !stall_expire) begin

@@ -7,6 +7,7 @@ module enf_ingress_owner
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_released,
 
     // ports
     input  logic                           tp_in_valid,
@@ -105,8 +106,8 @@ module enf_ingress_owner
 
   // ready stays low while the unit is held in reset, so no word is taken and lost. A stream
   // header with the return flag waits for a credit even when it fails the header check.
-  assign ingress_tap_ready = rst_n && owner_current == OWNER_TAP && !tap_ingress_abort;
-  assign ingress_axis_ready = rst_n && ENABLE_AXIS && owner_current == OWNER_AXIS &&
+  assign ingress_tap_ready = rst_released && owner_current == OWNER_TAP && !tap_ingress_abort;
+  assign ingress_axis_ready = rst_released && ENABLE_AXIS && owner_current == OWNER_AXIS &&
       !frame_owner_hold && (!axis_credit_needed || owner_frame_credit);
 
   assign test_port_accept = tp_in_valid && owner_current == OWNER_TEST_PORT;

@@ -41,58 +41,69 @@ module enf_ingress_checker
   logic        [  CreditWidth:0] credit_track_q;
 
   logic                          test_port_accept;
+  logic                          reset_seen;
+  logic                          checking;
+
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
+
+  assign checking = rst_n && reset_seen;
 
   assign test_port_accept = tp_in_valid && owner_current == OWNER_TEST_PORT;
 
   // ownership
   a_one_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(
       {test_port_accept, ingress_tap_ready, ingress_axis_ready}
   ));
 
   a_owner_handover :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_regs_owner != $past(
+  assert property (@(posedge clk) disable iff (!checking) ingress_regs_owner != $past(
       ingress_regs_owner
   ) |-> $past(
       ingress_regs_owner
   ) == OWNER_NONE || ingress_regs_owner == OWNER_NONE);
 
   a_tap_ready_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ingress_tap_ready |-> ingress_regs_owner == OWNER_TAP ||
       (ingress_regs_owner == OWNER_NONE && tap_ingress_valid));
 
   a_axis_ready_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ingress_axis_ready |-> ingress_regs_owner == OWNER_AXIS ||
       (ingress_regs_owner == OWNER_NONE && axis_ingress_valid));
 
   a_tap_ready_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_tap_ready |-> !tap_ingress_abort);
+  assert property (@(posedge clk) disable iff (!checking) ingress_tap_ready |-> !tap_ingress_abort);
 
   a_tap_abort_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ingress_regs_owner == OWNER_TAP && tap_ingress_abort |=> ingress_regs_owner == OWNER_NONE);
 
   if (!ENABLE_AXIS) begin : g_axis_disabled
     a_axis_disabled :
-    assert property (@(posedge clk) disable iff (!rst_n) !ingress_axis_ready);
+    assert property (@(posedge clk) disable iff (!checking) !ingress_axis_ready);
   end
 
   // no handshake while in reset
   a_reset_ready :
-  assert property (@(posedge clk) !rst_n |-> !ingress_tap_ready && !ingress_axis_ready);
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      !rst_n |-> !ingress_tap_ready && !ingress_axis_ready);
 
   // source tags
   a_port_source :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_check_word_q.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!checking) frame_check_word_q.valid |-> $past(
       owner_current
   ) != OWNER_NONE && source_of_owner(
       $past(owner_current)
   ) == frame_check_word_q.source);
 
   a_ring_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ingress_ring_word.valid |-> ingress_ring_word.source == $past(
       frame_check_word_q.source
   ));
@@ -121,44 +132,44 @@ module enf_ingress_checker
   end
 
   a_header_error_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       frame_check_word_q.error inside {ERR_OPCODE, ERR_DEST, ERR_RESERVED, ERR_LENGTH,
       ERR_STATUS_NORET} |-> !frame_check_word_q.valid);
 
   a_truncated_trailer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       frame_check_word_q.valid && frame_check_word_q.truncated |->
       frame_check_word_q.kind == KIND_TRAILER ##1 !ingress_ring_word.trailer_ok);
 
   a_idle_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       !ingress_ring_word.valid |-> ingress_ring_word == '0);
 
   a_kind_defined :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ingress_ring_word.valid |-> ingress_ring_word.kind != KIND_NONE);
 
   a_trailer_ok_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ingress_ring_word.trailer_ok |-> ingress_ring_word.kind == KIND_TRAILER);
 
   a_header_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ingress_ring_word.valid && !ring_open_q |-> ring_header);
 
   a_single_header :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_open_q |-> !ring_header);
+  assert property (@(posedge clk) disable iff (!checking) ring_open_q |-> !ring_header);
 
   a_packet_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ingress_ring_word.valid && ring_open_q |-> ingress_ring_word.source == ring_source_q);
 
   a_payload_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ring_payload |-> ring_count_q < (LengthWidth + 1)'(ring_length_q));
 
   a_trailer_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ring_trailer && ingress_ring_word.trailer_ok |->
       ring_count_q == (LengthWidth + 1)'(ring_length_q));
 
@@ -185,25 +196,25 @@ module enf_ingress_checker
   end
 
   a_credit_admit :
-  assert property (@(posedge clk) disable iff (!rst_n) port_returned_word |-> credit_track_q != '0);
+  assert property (@(posedge clk) disable iff (!checking) port_returned_word |-> credit_track_q != '0);
 
   a_credit_track_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       credit_track_q <= (CreditWidth + 1)'(CreditCount));
 
   a_credit_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_count <= CreditCount);
+  assert property (@(posedge clk) disable iff (!checking) credit_count <= CreditCount);
 
   a_credit_spend :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_owner_spend |-> credit_count != '0);
+  assert property (@(posedge clk) disable iff (!checking) frame_owner_spend |-> credit_count != '0);
 
   // the egress returns no credit it was not given
   a_credit_return :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       axis_ingress_credit |-> credit_count != CreditCount || frame_owner_spend);
 
   a_fuse_command_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ingress_fuse_command_valid |=> !ingress_fuse_command_valid);
 
 endmodule
