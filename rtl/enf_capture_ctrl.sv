@@ -69,6 +69,7 @@ module enf_capture_ctrl
   logic      [     SpacingWidth-1:0]                        spacing_d;
 
   logic                                                     running;
+  logic                                                     last_q;
   logic                                                     idle_next;
   logic                                                     done;
   logic                                                     start;
@@ -92,6 +93,8 @@ module enf_capture_ctrl
   logic                                                     pop;
   logic                                                     merge;
   logic                                                     push;
+  logic                                                     run_up;
+  logic                                                     run_down;
 
   logic                                                     held_q;
   logic      [CaptureCountWidth-1:0]                        barrier_q;
@@ -159,13 +162,24 @@ module enf_capture_ctrl
     endcase
   end
 
+  // the last cycle of a sequence is known a cycle ahead, which keeps the start decision short
+  function automatic logic last_cycle(input sequence_e phase, input logic [CycleWidth-1:0] count,
+                                      input logic [PulseWidth-1:0] pulses,
+                                      input logic [CycleWidth-1:0] settle);
+    unique case (phase)
+      SEQ_PULSE: return pulses == '0 && settle == '0;
+      SEQ_HIGH:  return count <= CycleWidth'(1);
+      default:   return 1'b0;
+    endcase
+  endfunction
+
   assign running = phase_q != SEQ_IDLE;
-  assign idle_next = phase_run == SEQ_IDLE;
-  assign done = running && idle_next;
+  assign done = last_q;
+  assign idle_next = !running || last_q;
 
   // a held shift goes before the captures that arrived after it
   assign barrier_now = barrier_q - CaptureCountWidth'(held_q && done && barrier_q != '0);
-  assign held_ready = held_q && barrier_now == '0;
+  assign held_ready = held_q && (barrier_q == '0 || (barrier_q == CaptureCountWidth'(1) && done));
   assign issue = idle_next && (held_ready || (shift_capture_complete && !held_q &&
       pending_q == '0));
   assign start = idle_next && pending_q != '0 && !held_ready;
@@ -194,12 +208,14 @@ module enf_capture_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q   <= SEQ_IDLE;
+      last_q    <= 1'b0;
       count_q   <= '0;
       pulses_q  <= '0;
       settle_q  <= '0;
       spacing_q <= '0;
     end else begin
       phase_q   <= phase_d;
+      last_q    <= last_cycle(phase_d, count_d, pulses_d, settle_d);
       count_q   <= count_d;
       pulses_q  <= pulses_d;
       settle_q  <= settle_d;
@@ -230,9 +246,14 @@ module enf_capture_ctrl
   always_comb begin
     run_settings_d = run_settings_q;
     for (int unsigned run = 0; run < Runs; run++) begin
-      run_count_d[run] = run_count_q[run] +
-          CaptureCountWidth'(merge && run_tail == RunIndexWidth'(run)) -
-          CaptureCountWidth'(start && !head_last && run_head_q == RunIndexWidth'(run));
+      run_up = merge && run_tail == RunIndexWidth'(run);
+      run_down = start && !head_last && run_head_q == RunIndexWidth'(run);
+      run_count_d[run] = run_count_q[run];
+      if (run_up && !run_down) begin
+        run_count_d[run] = run_count_q[run] + 1'b1;
+      end else if (run_down && !run_up) begin
+        run_count_d[run] = run_count_q[run] - 1'b1;
+      end
       if (push && run_free == RunIndexWidth'(run)) begin
         run_settings_d[run] = accept_settings;
         run_count_d[run]    = CaptureCountWidth'(1);

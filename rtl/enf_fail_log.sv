@@ -25,7 +25,6 @@ module enf_fail_log
 
   localparam int unsigned GroupWidth = 8;
   localparam int unsigned Groups = ChainCount / GroupWidth;
-  localparam int unsigned GroupCountWidth = $clog2(GroupWidth + 1);
   localparam int unsigned GroupSelectWidth = $clog2(Groups);
   localparam int unsigned BitIdWidth = $clog2(GroupWidth);
   localparam int unsigned Generations = 1 << GenerationWidth;
@@ -53,69 +52,75 @@ module enf_fail_log
   } log_slot_t;
 
   // first stage
-  logic                                                            count_valid_q;
-  logic            [          ChainCount-1:0]                      count_chains_q;
-  logic            [          ShiftWidth-1:0]                      count_shift_q;
-  logic            [      PatternIdWidth-1:0]                      count_pattern_q;
-  enf_scan_state_t                                                 count_state_q;
-  logic            [              Groups-1:0][GroupCountWidth-1:0] count_partial_q;
+  logic                                       count_valid_q;
+  logic            [          ChainCount-1:0] count_chains_q;
+  logic            [          ShiftWidth-1:0] count_shift_q;
+  logic            [      PatternIdWidth-1:0] count_pattern_q;
+  enf_scan_state_t                            count_state_q;
+  logic            [       PopCountWidth-1:0] count_total_q;
 
   // claim stage
-  enf_scan_state_t                                                 claim_state;
-  logic            [       PopCountWidth-1:0]                      claim_total;
-  logic            [       LogCountWidth-1:0]                      claim_free;
-  logic            [       LogCountWidth-1:0]                      claim_taken;
-  logic            [       PopCountWidth-1:0]                      claim_dropped;
-  logic            [       LogCountWidth-1:0]                      claimed_q;
-  logic            [       OverflowWidth-1:0]                      overflow_q;
-  logic            [         OverflowWidth:0]                      overflow_sum;
+  enf_scan_state_t                            claim_state;
+  logic            [       PopCountWidth-1:0] claim_total;
+  logic            [       LogCountWidth-1:0] claim_free;
+  logic            [       LogCountWidth-1:0] claim_taken;
+  logic            [       PopCountWidth-1:0] claim_dropped;
+  logic            [       LogCountWidth-1:0] claimed_q;
+  logic            [       OverflowWidth-1:0] overflow_q;
+  logic            [       PopCountWidth-1:0] dropped_q;
+  logic            [         OverflowWidth:0] overflow_sum;
 
   // verdicts of queued entries by pattern generation
-  logic            [     GenerationWidth-1:0]                      generation_q;
-  enf_scan_state_t [         Generations-1:0]                      generation_state_q;
+  logic            [     GenerationWidth-1:0] generation_q;
+  enf_scan_state_t [         Generations-1:0] generation_state_q;
 
   // queue
-  logic                                                            push_valid;
+  logic                                       push_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                            push_ready;
+  logic                                       push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  queue_entry_t                                                    push_entry;
-  logic                                                            pop_valid;
-  logic                                                            pop_ready;
-  queue_entry_t                                                    pop_entry;
-  logic            [$clog2(QueueDepth+1)-1:0]                      queue_count;
-  logic            [$clog2(QueueDepth+1)-1:0]                      flush_q;
-  logic                                                            flush;
+  queue_entry_t                               push_entry;
+  logic                                       pop_valid;
+  logic                                       pop_ready;
+  queue_entry_t                               pop_entry;
+  logic            [$clog2(QueueDepth+1)-1:0] queue_count;
+  logic            [$clog2(QueueDepth+1)-1:0] flush_q;
+  logic                                       flush;
 
   // encoder
-  logic                                                            work_valid_q;
-  logic            [          ChainCount-1:0]                      work_chains_q;
-  logic            [       LogCountWidth-1:0]                      work_claims_q;
-  logic            [          ShiftWidth-1:0]                      work_shift_q;
-  logic            [      PatternIdWidth-1:0]                      work_pattern_q;
-  enf_scan_state_t                                                 work_state_q;
-  enf_scan_state_t                                                 work_state;
-  enf_scan_state_t                                                 pop_state;
-  logic            [        ChainIdWidth-1:0]                      work_chain;
-  logic                                                            work_last;
-  logic                                                            work_write;
+  logic                                       work_valid_q;
+  logic            [          ChainCount-1:0] work_chains_q;
+  logic            [       LogCountWidth-1:0] work_claims_q;
+  logic            [          ShiftWidth-1:0] work_shift_q;
+  logic            [      PatternIdWidth-1:0] work_pattern_q;
+  enf_scan_state_t                            work_state_q;
+  enf_scan_state_t                            work_state;
+  enf_scan_state_t                            pop_state;
+  logic            [        ChainIdWidth-1:0] work_chain;
+  logic                                       work_last;
+  logic                                       work_write;
 
   // log
-  log_slot_t       [        ScanLogDepth-1:0]                      slot_q;
-  log_slot_t       [        ScanLogDepth-1:0]                      slot_d;
-  logic            [       LogCountWidth-1:0]                      write_index_q;
-  logic            [       LogCountWidth-1:0]                      visible_q;
-  logic            [       LogCountWidth-1:0]                      visible_d;
-  logic                                                            pending_any_q;
-  logic                                                            pending_any_d;
+  log_slot_t       [        ScanLogDepth-1:0] slot_q;
+  log_slot_t       [        ScanLogDepth-1:0] slot_d;
+  logic            [       LogCountWidth-1:0] write_index_q;
+  logic            [       LogCountWidth-1:0] visible_q;
+  logic            [       LogCountWidth-1:0] visible_d;
+  logic                                       pending_any_q;
+  logic                                       pending_any_d;
 
-  function automatic logic [GroupCountWidth-1:0] popcount_group(input logic [GroupWidth-1:0] bits);
-    logic [GroupCountWidth-1:0] total;
-    total = '0;
-    for (int unsigned index = 0; index < GroupWidth; index++) begin
-      total = total + GroupCountWidth'(bits[index]);
+  // failing chains counted as a balanced adder tree
+  function automatic logic [PopCountWidth-1:0] popcount(input logic [ChainCount-1:0] bits);
+    logic [ChainCount-1:0][PopCountWidth-1:0] level;
+    for (int unsigned index = 0; index < ChainCount; index++) begin
+      level[index] = PopCountWidth'(bits[index]);
     end
-    return total;
+    for (int unsigned width = ChainCount / 2; width >= 1; width = width / 2) begin
+      for (int unsigned index = 0; index < width; index++) begin
+        level[index] = level[2*index] + level[2*index+1];
+      end
+    end
+    return level[0];
   endfunction
 
   function automatic logic [BitIdWidth-1:0] lowest_in_group(input logic [GroupWidth-1:0] bits);
@@ -148,7 +153,7 @@ module enf_fail_log
       count_shift_q   <= '0;
       count_pattern_q <= '0;
       count_state_q   <= '0;
-      count_partial_q <= '0;
+      count_total_q   <= '0;
     end else begin
       count_valid_q <= compare_fail_valid && compare_fail_chains != '0 && !clear_results;
       count_state_q <= resolve(compare_fail_state, pattern_verdict);
@@ -156,37 +161,43 @@ module enf_fail_log
         count_chains_q  <= compare_fail_chains;
         count_shift_q   <= compare_fail_shift;
         count_pattern_q <= compare_fail_pattern;
-        for (int unsigned group = 0; group < Groups; group++) begin
-          count_partial_q[group] <=
-              popcount_group(compare_fail_chains[group*GroupWidth+:GroupWidth]);
-        end
+        count_total_q   <= popcount(compare_fail_chains);
       end
     end
   end
 
   // claims take free log positions whatever the verdict, the rest is counted
   always_comb begin
-    claim_total = '0;
-    for (int unsigned group = 0; group < Groups; group++) begin
-      claim_total = claim_total + PopCountWidth'(count_partial_q[group]);
-    end
+    claim_total = count_total_q;
     claim_free = LogLimit - claimed_q;
     claim_taken   = claim_total > PopCountWidth'(claim_free) ? claim_free :
         claim_total[LogCountWidth-1:0];
     claim_dropped = claim_total - PopCountWidth'(claim_taken);
     claim_state = resolve(count_state_q, pattern_verdict);
-    overflow_sum = (OverflowWidth + 1)'(overflow_q) + (OverflowWidth + 1)'(claim_dropped);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      claimed_q  <= '0;
-      overflow_q <= '0;
+      claimed_q <= '0;
     end else if (clear_results) begin
-      claimed_q  <= '0;
-      overflow_q <= '0;
+      claimed_q <= '0;
     end else if (count_valid_q) begin
       claimed_q <= claimed_q + claim_taken;
+    end
+  end
+
+  // dropped entries are counted a cycle later, off the claim path
+  assign overflow_sum = (OverflowWidth + 1)'(overflow_q) + (OverflowWidth + 1)'(dropped_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q  <= '0;
+      overflow_q <= '0;
+    end else if (clear_results) begin
+      dropped_q  <= '0;
+      overflow_q <= '0;
+    end else begin
+      dropped_q <= count_valid_q ? claim_dropped : '0;
       overflow_q <= overflow_sum > (OverflowWidth + 1)'(OverflowLimit) ? OverflowLimit :
           overflow_sum[OverflowWidth-1:0];
     end

@@ -16,8 +16,9 @@ module enf_scan_host
     input logic     cfg_scan_valid,
 
     // mbist session and clear of the results
-    input logic mbist_scan_busy,
-    input logic repair_scan_clear,
+    input  logic mbist_scan_busy,
+    input  logic repair_scan_clear,
+    output logic scan_mbist_busy,
 
     // return field of the next payload word
     output logic [WordWidth-1:0] scan_router_return_mask,
@@ -146,6 +147,7 @@ module enf_scan_host
       .pattern_held_valid      (scan_status_held_valid),
       .pattern_stream_error    (pattern_stream_error),
       .pattern_capture_overrun (pattern_capture_overrun),
+      .pattern_busy            (scan_mbist_busy),
       .pattern_invalid_list    (pattern_invalid_list),
       .pattern_invalid_count   (pattern_invalid_count),
       .pattern_unobserved_list (pattern_unobserved_list),
@@ -212,6 +214,8 @@ module enf_scan_host
       .frame_cursor_after (frame_cursor_after),
       .pattern_in_sequence(pattern_in_sequence),
       .pattern_restart    (pattern_restart),
+      .capture_overrun    (capture_overrun),
+      .pattern_poisoned   (pattern_poisoned),
       .shift_issue_valid  (shift_issue_valid),
       .shift_issue_item   (shift_issue_item),
       .return_mask        (scan_router_return_mask),

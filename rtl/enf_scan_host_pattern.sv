@@ -45,6 +45,9 @@ module enf_scan_host_pattern
     output logic                      pattern_stream_error,
     output logic                      pattern_capture_overrun,
 
+    // a pattern awaits further segments or a capture sequence has not ended
+    output logic pattern_busy,
+
     // pattern lists
     output logic [PatternListDepth-1:0][PatternIdWidth-1:0] pattern_invalid_list,
     output logic [  ListCountWidth-1:0]                     pattern_invalid_count,
@@ -197,10 +200,11 @@ module enf_scan_host_pattern
       sequence_error = !in_sequence_q || (prefix_q.first_segment && active_q);
     end
 
-    // a segment out of sequence lists its own pattern once, unless that pattern just failed
-    if (word_trailer && orphan_q) begin
+    // a segment out of sequence lists its own pattern however it ends, unless it continues the
+    // pattern that failed last
+    if ((word_trailer || frame_cut) && orphan_q) begin
       orphan_end  = 1'b1;
-      fail_orphan = !(failed_known_q && failed_q == failure_prefix);
+      fail_orphan = prefix_q.first_segment || !(failed_known_q && failed_q == failure_prefix);
     end
 
     if (word_trailer && segment_q) begin
@@ -463,5 +467,6 @@ module enf_scan_host_pattern
   assign pattern_held_valid      = held_valid_q;
   assign pattern_stream_error    = stream_error_q;
   assign pattern_capture_overrun = capture_overrun_q;
+  assign pattern_busy            = active_q || outstanding_q != '0;
 
 endmodule

@@ -24,6 +24,10 @@ module enf_scan_host_return
     input logic pattern_in_sequence,
     input logic pattern_restart,
 
+    // the rest of a packet after an overrun passes unchanged
+    input logic capture_overrun,
+    input logic pattern_poisoned,
+
     // the shift whose pulse is in this cycle, only its return fields are read
     input logic           shift_issue_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -170,7 +174,9 @@ module enf_scan_host_return
   assign field_after = field_at(frame_cursor_after, frame_pass_prefix1 ? segment_d : segment_q);
 
   always_comb begin
-    if (frame_pass_prefix1 || frame_pass_data) begin
+    if (capture_overrun || pattern_poisoned) begin
+      field_d = '0;
+    end else if (frame_pass_prefix1 || frame_pass_data) begin
       field_d = field_after;
     end else begin
       field_d = field_now;

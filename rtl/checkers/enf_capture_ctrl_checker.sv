@@ -37,13 +37,11 @@ module enf_capture_ctrl_checker
   logic        [15:0] next_settings;
   int unsigned        accepted_count;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   default clocking @(posedge clk);
   endclocking

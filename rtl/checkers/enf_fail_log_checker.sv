@@ -19,13 +19,11 @@ module enf_fail_log_checker
 
   logic reset_seen;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   default clocking @(posedge clk);
   endclocking

@@ -18,13 +18,11 @@ module enf_response_compare_checker
   logic reset_seen;
   logic [ChainCount-1:0] good_incoming;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   default clocking @(posedge clk);
   endclocking

@@ -27,14 +27,11 @@ module enf_scan_host_checker
   logic                 word_prefix1;
   logic                 bad_trailer_q;
 
-  // nothing is checked before the first reset, because the state is random until then
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   default clocking @(posedge clk);
   endclocking
