@@ -30,7 +30,12 @@ module enf_ring_router
 
     // return field
     input logic [WordWidth-1:0] scan_router_return_mask,
-    input logic [WordWidth-1:0] scan_router_return_data
+    input logic [WordWidth-1:0] scan_router_return_data,
+
+    // node registers
+    input  logic regs_router_clear_lost,
+    output logic router_regs_available,
+    output logic router_regs_partition_on
 );
 
   typedef struct packed {
@@ -105,9 +110,10 @@ module enf_ring_router
   assign partition_power_rst_n = rst_n & power_on_sync;
 
   enf_reset_sync u_partition_reset_sync (
-      .clk       (clk),
-      .rst_n     (partition_power_rst_n),
-      .rst_sync_n(router_partition_rst_n)
+      .clk         (clk),
+      .rst_n       (partition_power_rst_n),
+      .rst_sync_n  (router_partition_rst_n),
+      .rst_released()
   );
 
   // high from the first edge after the partition leaves reset, so no header is delivered into reset
@@ -226,9 +232,9 @@ module enf_ring_router
     end
   end
 
-  // results lost
-  assign lost_clear = in_trailer_valid && ring_in_word.trailer_ok && packet_q.addressed &&
-      status_clear_lost_q && word_available;
+  // results lost, a power drop wins over a clear in the same cycle
+  assign lost_clear = regs_router_clear_lost || (in_trailer_valid && ring_in_word.trailer_ok &&
+      packet_q.addressed && status_clear_lost_q && word_available);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,5 +310,7 @@ module enf_ring_router
   assign router_status_results_lost = results_lost_q;
   assign router_status_enabled      = enable_q;
   assign router_status_powered      = power_on_sync;
+  assign router_regs_available      = node_available;
+  assign router_regs_partition_on   = partition_ready_q;
 
 endmodule

@@ -15,6 +15,19 @@ module enf_ring_router_checker
   // properties sample the reset synchronously, the design resets asynchronously
   /* verilator lint_off SYNCASYNCNET */
 
+  logic reset_seen;
+
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || !reset_seen);
+
   typedef struct packed {
     logic valid;
     enf_kind_e kind;
@@ -136,67 +149,58 @@ module enf_ring_router_checker
 
   // hop latency and word count
   a_hop_sideband :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q |->
+  assert property (running_q |->
       checker_sideband_t'(ring_out_word[RingWordWidth-1:WordWidth]) ==
       checker_sideband_t'(previous_in_q[RingWordWidth-1:WordWidth]));
 
   a_hop_data :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q |->
+  assert property (running_q |->
       ((ring_out_word.data ^ previous_in_q.data) & ~allowed_change) == '0);
 
   // framing on both sides
   a_in_idle_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !ring_in_word.valid |-> ring_in_word.kind == KIND_NONE && !ring_in_word.trailer_ok);
+  assert property (!ring_in_word.valid |-> ring_in_word.kind == KIND_NONE && !ring_in_word.trailer_ok);
 
   a_in_kind_defined :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ring_in_word.valid |-> ring_in_word.kind != KIND_NONE);
+  assert property (ring_in_word.valid |-> ring_in_word.kind != KIND_NONE);
 
   a_in_header_outside :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ring_in_word.valid && ring_in_word.kind == KIND_HEADER |-> !in_open_q);
+  assert property (ring_in_word.valid && ring_in_word.kind == KIND_HEADER |-> !in_open_q);
 
   a_in_body_inside :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ring_in_word.valid && (ring_in_word.kind == KIND_PAYLOAD ||
+  assert property (ring_in_word.valid && (ring_in_word.kind == KIND_PAYLOAD ||
       ring_in_word.kind == KIND_TRAILER) |-> in_open_q);
 
   a_in_trailer_ok_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ring_in_word.valid && ring_in_word.kind != KIND_TRAILER |-> !ring_in_word.trailer_ok);
+  assert property (ring_in_word.valid && ring_in_word.kind != KIND_TRAILER |-> !ring_in_word.trailer_ok);
 
   a_out_idle_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !ring_out_word.valid |-> ring_out_word.kind == KIND_NONE && !ring_out_word.trailer_ok);
+  assert property (!ring_out_word.valid |-> ring_out_word.kind == KIND_NONE && !ring_out_word.trailer_ok);
 
   a_out_kind_defined :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ring_out_word.valid |-> ring_out_word.kind != KIND_NONE);
+  assert property (ring_out_word.valid |-> ring_out_word.kind != KIND_NONE);
 
   a_out_header_outside :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ring_out_word.valid && ring_out_word.kind == KIND_HEADER |-> !out_open_q);
+  assert property (ring_out_word.valid && ring_out_word.kind == KIND_HEADER |-> !out_open_q);
 
   a_out_body_inside :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ring_out_word.valid && (ring_out_word.kind == KIND_PAYLOAD ||
+  assert property (ring_out_word.valid && (ring_out_word.kind == KIND_PAYLOAD ||
       ring_out_word.kind == KIND_TRAILER) |-> out_open_q);
 
   // delivery only while available and from an accepted header
   a_bypass_no_delivery :
-  assert property (@(posedge clk) disable iff (!rst_n) router_partition_word.valid |-> !bypassed);
+  assert property (router_partition_word.valid |-> !bypassed);
 
   a_delivery_from_header :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      router_partition_word.valid && router_partition_word.kind != KIND_HEADER |->
+  assert property (router_partition_word.valid && router_partition_word.kind != KIND_HEADER |->
       header_available_q);
 
   a_delivery_same_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      router_partition_word.valid |->
+  assert property (router_partition_word.valid |->
       router_partition_word[RingWordWidth-2:0] == ring_in_word[RingWordWidth-2:0] &&
       ring_in_word.valid);
+
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 

@@ -58,14 +58,11 @@ module enf_top_checker
   logic                           output_to_tp;
   logic                           output_to_axis;
 
-  // the first edges can come before any reset has been applied, so checks wait for one
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   assign checks_off = !rst_n || !reset_seen;
 
