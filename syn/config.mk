@@ -1,0 +1,36 @@
+export PLATFORM = asap7
+
+# make synth runs the flow twice: once for the node, which every ring position shares, and once
+# for the top with the node as a black box, and then times the two netlists linked together
+SYN_TOP ?= enf_top
+export DESIGN_NAME = $(SYN_TOP)
+export DESIGN_NICKNAME = enf
+export FLOW_VARIANT = $(SYN_TOP)
+
+export ENF_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES = $(addprefix $(ENF_HOME)/,$(shell cat $(ENF_HOME)/rtl/enf_rtl.f))
+export SDC_FILE = $(ENF_HOME)/syn/enf_top.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+ifeq ($(SYN_TOP),enf_top)
+export SYNTH_BLACKBOXES = enf_node
+endif
+
+# arrays above 4096 bits go to this register file through the ram wrapper. Both settings are
+# fixed here because a larger limit or mocked memories from the environment would pass the check
+export SYNTH_MEMORY_MAX_BITS = 4096
+export SYNTH_MOCK_LARGE_MEMORIES = 0
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.5

@@ -1,0 +1,37 @@
+foreach lib $::env(LIB_FILES) {
+  read_liberty $lib
+}
+read_liberty $::env(NODE_MODEL)
+read_verilog $::env(TOP_NETLIST)
+link_design enf_top
+read_sdc $::env(SDC_FILE)
+
+# before placement the reset nets are unbuffered, so recovery and removal checks are left to the
+# layout, which builds the reset tree
+set_false_path -to [get_pins -hierarchical -quiet */RESETN]
+set_false_path -to [get_pins -hierarchical -quiet */SETN]
+check_setup -verbose -no_clock -loops
+
+puts "section cells"
+puts "cells top [llength [get_cells -hierarchical -quiet *]]"
+
+puts "section slack"
+foreach clock {clk tck} {
+  set paths [find_timing_paths -path_group $clock -path_delay max -sort_by_slack \
+    -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
+  set total 0.0
+  foreach path $paths {
+    set total [expr {$total + [get_property $path slack]}]
+  }
+  set worst_paths [find_timing_paths -path_group $clock -path_delay max -group_path_count 1]
+  if {![llength $worst_paths]} {
+    error "no timed path in $clock"
+  }
+  set worst [get_property [lindex $worst_paths 0] slack]
+  puts "clock $clock wns $worst tns $total failing_endpoints [llength $paths]"
+}
+
+puts "section paths"
+report_checks -path_delay max -group_path_count 20 -format end
+report_checks -path_delay max -group_path_count 3 -digits 0
+puts "section end"
