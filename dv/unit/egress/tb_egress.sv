@@ -8,6 +8,9 @@ module tb_egress;
 
   localparam int unsigned HalfPeriod = 5;
   localparam int unsigned ReportLimit = 10;
+  // a passing run takes about 22 cycles a packet, the watchdog allows twice that
+  localparam longint unsigned PacketCycles = 22;
+  localparam longint unsigned SetupCycles = 1000;
 
   typedef struct packed {
     logic                 tp_valid;
@@ -33,6 +36,8 @@ module tb_egress;
   int unsigned                    outside_epoch;
 
   int unsigned                    errors;
+  longint                         cycles;
+  longint                         watchdog_limit;
   int unsigned                    checked_cycles;
   int unsigned                    tp_words;
   int unsigned                    axis_words;
@@ -61,6 +66,15 @@ module tb_egress;
   initial begin
     clk = 1'b0;
     forever #(HalfPeriod) clk = ~clk;
+  end
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > watchdog_limit) begin
+      $display("TEST FAILED watchdog at cycle %0d", cycles);
+      $fatal(1);
+    end
   end
 
   // output check, one expected entry per cycle
@@ -313,6 +327,7 @@ module tb_egress;
     if (!$value$plusargs("packets=%d", packets)) begin
       packets = 3000;
     end
+    watchdog_limit    = 2 * (SetupCycles + longint'(packets) * PacketCycles);
 
     rst_n             = 1'b0;
     axis_egress_ready = 1'b1;

@@ -74,6 +74,7 @@ package ingress_model_pkg;
     int unsigned                word_index;
     bit                         page_zero;
     bit                  [ 3:0] command;
+    bit                         command_reserved;
 
     // visible state
     enf_ring_word_t             ring;
@@ -248,6 +249,7 @@ package ingress_model_pkg;
             if (word_index == 0) begin
               page_zero = slot.data[3:0] == 0;
               command   = slot.data[3:0];
+              command_reserved = slot.data[31:4] != 0;
             end
             word_index++;
             crc_run = tb_ingress_crc32(crc_run, slot.data);
@@ -260,8 +262,11 @@ package ingress_model_pkg;
             else code = slot.code;
             word = check_header;
             if (command_frame && ring.trailer_ok) begin
-              if (command inside {[1 : 4]}) begin
-                fuse_command = '{valid: 1'b1, last: 1'b1, command: enf_ctrl_cmd_e'(command)};
+              if (command_reserved || command > 5) begin
+                fuse_command = '{valid: 1'b1, undefined: 1'b1, command: enf_ctrl_cmd_e'(command)};
+                command_count++;
+              end else if (command inside {[1 : 4]}) begin
+                fuse_command = '{valid: 1'b1, undefined: 1'b0, command: enf_ctrl_cmd_e'(command)};
                 command_count++;
               end else if (command == 5) begin
                 clear = 1;
@@ -362,7 +367,7 @@ package ingress_model_pkg;
       // source-idle cycles, inside and outside a packet
       if (busy && idle) begin
         stall_idle++;
-        if (stall_idle >= in.stall_limit) begin
+        if (in.stall_limit != 0 && stall_idle >= in.stall_limit) begin
           stall_hit  = 1;
           stall_idle = 0;
         end

@@ -2,6 +2,11 @@ module tb_ingress;
 
   timeunit 1ns; timeprecision 1ps;
 
+  // the benches clock at 10 ns and pass in about 100,000 cycles plus their random phase
+  localparam longint unsigned DirectedCycles = 100_000;
+  localparam longint unsigned RandomCycles = 400_000;
+  localparam longint unsigned ClockPeriod = 10;
+
   bit          full_done;
   int unsigned full_errors;
   bit          reduced_done;
@@ -25,7 +30,9 @@ module tb_ingress;
   );
 
   initial begin : watchdog
-    #(64'd200_000_000);
+    longint unsigned random_cycles = RandomCycles;
+    void'($value$plusargs("random_cycles=%d", random_cycles));
+    #(2 * (DirectedCycles + random_cycles) * ClockPeriod);
     $display("TEST FAILED (timeout)");
     $fatal(1);
   end

@@ -88,6 +88,7 @@ module tb_ingress_bench #(
   ring_packet                             open_packet;
   ring_packet                             ring_packets              [$];
   enf_ctrl_cmd_e                          fuse_pulses               [$];
+  bit                                     fuse_pulse_undefined      [$];
   enf_owner_e                             owner_trace               [$];
   int unsigned                            owner_trace_cycle         [$];
   int unsigned                            tp_sample_cycle           [$];
@@ -99,6 +100,7 @@ module tb_ingress_bench #(
   ) u_dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .rst_released             (rst_n),
       .tp_in_valid              (tp_in_valid),
       .tp_in_data               (tp_in_data),
       .tap_ingress_word         (tap_ingress_word),
@@ -224,9 +226,10 @@ module tb_ingress_bench #(
     return make_packet(header_word(OP_STATUS, DEST_CONTROLLER, 0, ret, 0, 17), payload);
   endfunction
 
-  function automatic word_queue_t ctrl_packet(int unsigned command, bit bad_crc = 0);
+  function automatic word_queue_t ctrl_packet(int unsigned command, bit bad_crc = 0,
+                                              bit reserved = 0);
     word_queue_t payload;
-    payload.push_back({$urandom_range(0, 1) == 1 ? 28'h0 : 28'($urandom), 4'(command)});
+    payload.push_back({reserved ? 28'($urandom_range(1, 28'hFFF_FFFF)) : 28'h0, 4'(command)});
     return make_packet(header_word(OP_CTRL, DEST_CONTROLLER, 0, 0, 0, 1), payload, bad_crc);
   endfunction
 
@@ -303,6 +306,7 @@ module tb_ingress_bench #(
   task automatic clear_observed();
     ring_packets.delete();
     fuse_pulses.delete();
+    fuse_pulse_undefined.delete();
     owner_trace.delete();
     owner_trace_cycle.delete();
   endtask
@@ -372,7 +376,10 @@ module tb_ingress_bench #(
       owner_trace.push_back(ingress_regs_owner);
       owner_trace_cycle.push_back(cycle);
     end
-    if (ingress_fuse_command.valid) fuse_pulses.push_back(ingress_fuse_command.command);
+    if (ingress_fuse_command.valid) begin
+      fuse_pulses.push_back(ingress_fuse_command.command);
+      fuse_pulse_undefined.push_back(ingress_fuse_command.undefined);
+    end
     if (!ingress_ring_word.valid) return;
     if (ingress_ring_word.kind == KIND_HEADER) begin
       open_packet = new();
@@ -908,12 +915,22 @@ module tb_ingress_bench #(
     send_tp(ctrl_packet(15));
     send_tp(ctrl_packet(CTRL_REPAIR_ANALYZE, 1));
     send_tp(ctrl_packet(CTRL_LOAD_BIRA));
+    send_tp(ctrl_packet(CTRL_REPAIR_ANALYZE, 0, 1));
+    send_tp(ctrl_packet(CTRL_CLEAR_ERRORS, 0, 1));
     wait_drained(4);
-    expect_equal(fuse_pulses.size(), 3, "fuse command pulses");
-    if (fuse_pulses.size() == 3) begin
+    expect_equal(fuse_pulses.size(), 7, "fuse command pulses");
+    if (fuse_pulses.size() == 7) begin
       expect_equal(fuse_pulses[0], CTRL_REPAIR_BURN, "first command");
       expect_equal(fuse_pulses[1], CTRL_LOAD_FUSE, "second command");
-      expect_equal(fuse_pulses[2], CTRL_LOAD_BIRA, "third command");
+      expect_equal(fuse_pulses[2], 9, "third command");
+      expect_equal(fuse_pulses[3], 15, "fourth command");
+      expect_equal(fuse_pulses[4], CTRL_LOAD_BIRA, "fifth command");
+      expect_equal(fuse_pulses[5], CTRL_REPAIR_ANALYZE, "sixth command");
+      expect_equal(fuse_pulses[6], CTRL_CLEAR_ERRORS, "seventh command");
+      expect_equal(fuse_pulse_undefined[0] + fuse_pulse_undefined[1] + fuse_pulse_undefined[4],
+                   0, "defined commands");
+      expect_equal(fuse_pulse_undefined[2] + fuse_pulse_undefined[3] + fuse_pulse_undefined[5] +
+                   fuse_pulse_undefined[6], 4, "undefined commands");
     end
     expect_equal(ingress_regs_errors.header_errors, 0, "undefined commands are not errors");
     expect_equal(ingress_regs_errors.crc_errors, 1, "bad command crc");
@@ -1213,7 +1230,8 @@ module tb_ingress_bench #(
     end else if (pick < 18) begin
       words = controller_status($urandom_range(0, 1) == 1 ? 0 : $urandom_range(0, 15));
     end else if (pick < 22) begin
-      words = ctrl_packet($urandom_range(0, 15), $urandom_range(0, 3) == 0);
+      words = ctrl_packet($urandom_range(0, 15), $urandom_range(0, 3) == 0,
+                          $urandom_range(0, 3) == 0);
     end else if (pick < 26) begin
       words = legal_packet($urandom_range(1, 7), 1'($urandom_range(0, 1)));
       words = words[0:$urandom_range(0, words.size()-2)];

@@ -186,6 +186,8 @@ package scan_host_model_pkg;
     int unsigned width;
     int unsigned offset;
     int unsigned count;
+    bit observed;
+    bit undefined;
     logic [WordWidth-1:0] input_word;
     logic [WordWidth-1:0] output_word;
   } return_check_t;
@@ -273,7 +275,18 @@ package scan_host_model_pkg;
     int unsigned capture_sequences;
     int unsigned overruns;
     int unsigned held_pulses;
+    int unsigned pulse_delay[4];
+    int unsigned held_delay[4];
     int unsigned return_fields;
+    int unsigned unobserved_returns;
+    int unsigned dropped_passes;
+    int unsigned undefined_fields;
+    int unsigned undefined_misses;
+    longint held_pulse_cycle;
+    longint held_pulse_late;
+    int held_pulse_serial;
+    int unsigned held_pulse_shift;
+    int unsigned overrun_words;
     int unsigned page_words;
     int unsigned commits;
     int unsigned failures;
@@ -294,7 +307,18 @@ package scan_host_model_pkg;
       capture_sequences = 0;
       overruns = 0;
       held_pulses = 0;
+      pulse_delay = '{default: 0};
+      held_delay = '{default: 0};
       return_fields = 0;
+      unobserved_returns = 0;
+      dropped_passes = 0;
+      overrun_words = 0;
+      undefined_fields = 0;
+      undefined_misses = 0;
+      held_pulse_cycle = -100;
+      held_pulse_late = -100;
+      held_pulse_serial = -1;
+      held_pulse_shift = 0;
       page_words = 0;
       commits = 0;
       failures = 0;
@@ -398,6 +422,17 @@ package scan_host_model_pkg;
       if (sequence_fault) stream_error = 1'b1;
     endfunction
 
+    // a segment out of sequence names its pattern however it ends, except a later segment of the
+    // pattern that failed last
+    function void orphan_end();
+      if (orphan && (prefix[24] || !(failed_known && last_failed == named(prefix)))) begin
+        append_indices(prefix);
+        last_failed  = named(prefix);
+        failed_known = 1'b1;
+      end
+      orphan = 1'b0;
+    endfunction
+
     // load and unload indices with their valid bits
     function logic [25:0] named(input logic [WordWidth-1:0] word);
       return {word[27:26], word[23:0]};
@@ -430,9 +465,9 @@ package scan_host_model_pkg;
       if (!finish_after(entry.complete, finish)) return 1'b0;
       if (finish > entry.complete + 2) begin
         low  = finish;
-        high = finish + 2;
+        high = finish;
       end else begin
-        low  = entry.complete + 1;
+        low  = entry.complete + 2;
         high = entry.complete + 2;
       end
       return 1'b1;
@@ -565,7 +600,23 @@ package scan_host_model_pkg;
         expect_equal(scan_si, head.stimulus, $sformatf(
                      "%s cycle %0d stimulus of shift %0d", name, cycle, head.shift));
         shift_pulses++;
-        if (low > head.complete + 1) held_pulses++;
+        if (low > head.complete + 2) begin
+          held_pulses++;
+          held_delay[cycle-low>3?3 : cycle-low]++;
+          // the chain outputs reach the return path three cycles after the last capture pulse
+          held_pulse_cycle  = cycle;
+          held_pulse_late   = cycle - 1;
+          held_pulse_serial = head.serial;
+          held_pulse_shift  = head.shift;
+          foreach (captures[index]) begin
+            if (captures[index].started && captures[index].finish == low) begin
+              held_pulse_late = captures[index].start + captures[index].settle +
+                  (captures[index].pulses - 1) * captures[index].spacing + 3;
+            end
+          end
+        end else begin
+          pulse_delay[cycle-head.complete>3?3 : cycle-head.complete]++;
+        end
         last_pulse = cycle;
         if (head.serial >= 0) unload[longint'(head.serial)*65536+head.shift] = unload_bits;
         if (head.compare) begin
@@ -593,6 +644,12 @@ package scan_host_model_pkg;
           expected_word[check.offset+bit_index] = bits[bit_index];
         end
         return_fields++;
+        if (!check.observed) unobserved_returns++;
+        if (check.undefined) begin
+          undefined_fields++;
+          undefined_misses += check.output_word != expected_word;
+          continue;
+        end
         expect_equal(check.output_word, expected_word, $sformatf(
                      "%s hop %0d return field of unload shift %0d", name, check.hop, check.source));
       end
@@ -764,10 +821,13 @@ package scan_host_model_pkg;
       int unsigned word_in_shift = index % packet.div;
       int unsigned base = word_in_shift * packet.width;
       int unsigned lag = lag_of(packet.div);
+      bit undefined = 1'b0;
       bit dropped;
 
       dropped = poisoned;
+      if (overrun_words != 0) overrun_words--;
       if (!dropped && shift_held(hop)) begin
+        overrun_words = 2;
         overruns++;
         capture_overrun = 1'b1;
         held_valid = 1'b0;
@@ -778,9 +838,15 @@ package scan_host_model_pkg;
 
       // return field
       if (segment_return && !dropped && shift >= lag && shift - lag < packet.chain_length) begin
+        // a word right after the window can miss the unload of the shift held through it
+        undefined = held_pulse_serial == serial && held_pulse_shift == shift - lag &&
+            hop >= held_pulse_cycle && hop <= held_pulse_late;
         return_checks.push_back('{hop, serial, shift - lag, base, packet.width, packet.ret_offset,
-                                packet.chain_count, word, output_word});
-      end else if (!dropped || !segment_return) begin
+                                packet.chain_count, observed && current[27], undefined, word,
+                                output_word});
+      end else if (!(overrun_words != 0 && segment_return)) begin
+        // the word that overruns and the one after it carry undefined return fields
+        if (dropped && segment_return) dropped_passes++;
         expect_equal(output_word, word, $sformatf("%s hop %0d stream word passes", name, hop));
       end
 
@@ -839,6 +905,7 @@ package scan_host_model_pkg;
         if (stream) begin
           packet = live;
           poisoned = 1'b0;
+          overrun_words = 0;
           orphan = 1'b0;
           segment = 1'b0;
           segment_return = 1'b0;
@@ -849,6 +916,7 @@ package scan_host_model_pkg;
       // a node that becomes unavailable cuts the packet as if its trailer were bad
       if (taken && !available) begin
         if (stream && segment) fail_active(1'b0);
+        if (stream) orphan_end();
         taken   = 1'b0;
         stream  = 1'b0;
         capture = 1'b0;
@@ -896,13 +964,7 @@ package scan_host_model_pkg;
         expect_equal(output_word.data, word.data, $sformatf("%s hop %0d trailer", name, hop));
         if (stream) begin
           last_stream_trailer = hop;
-          // a segment out of sequence names its pattern once, unless that pattern failed last
-          if (orphan && !(failed_known && last_failed == named(prefix))) begin
-            append_indices(prefix);
-            last_failed  = named(prefix);
-            failed_known = 1'b1;
-          end
-          orphan = 1'b0;
+          orphan_end();
           if (segment) begin
             if (!word.trailer_ok || poisoned) fail_active(1'b0);
             else if (prefix[25]) begin

@@ -6,6 +6,10 @@ module tb_scan_host;
   localparam int unsigned NodeId = 9;
   localparam int unsigned Nodes = 2;
   localparam int unsigned IdleLimit = 200000;
+  localparam int unsigned SettleAfterPulse = 31;
+  // a passing run takes about these cycles, the watchdog allows twice that
+  localparam longint unsigned DirectedCycles = 40_000;
+  localparam longint unsigned RoundCycles = 300;
 
   typedef logic [WordWidth-1:0] word_queue_t[$];
 
@@ -28,6 +32,7 @@ module tb_scan_host;
     int unsigned extra_words;
     int unsigned hold_gap;
     int unsigned hold_at;
+    bit fail_pad;
     int unsigned idle_percent;
     int unsigned gap;
   } pattern_options_t;
@@ -52,6 +57,7 @@ module tb_scan_host;
   scan_reference models[Nodes];
 
   longint cycle;
+  longint watchdog_limit;
   enf_ring_word_t drive_queue[$];
   enf_ring_word_t driven_now;
   enf_ring_word_t driven_last;
@@ -123,6 +129,34 @@ module tb_scan_host;
     end
     driven_last = driven_now;
     cycle++;
+  end
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) begin
+      $display("TEST FAILED watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // how long results stay pending after the trailer of the last stream packet and the last pulse
+  longint pending_after_trailer;
+  longint pending_after_pulse;
+  longint pending_after_trailer_at;
+
+  always @(posedge clk) begin
+    if (running && g_node[0].u_node.u_scan.scan_status_flags.results_pending &&
+        !models[0].active) begin
+      if (models[0].last_pulse <= models[0].last_stream_trailer + 2 &&
+          cycle - models[0].last_stream_trailer > pending_after_trailer) begin
+        pending_after_trailer = cycle - models[0].last_stream_trailer;
+        pending_after_trailer_at = cycle;
+      end
+      if (models[0].last_pulse > models[0].last_stream_trailer + 2 &&
+          cycle - models[0].last_pulse > pending_after_pulse) begin
+        pending_after_pulse = cycle - models[0].last_pulse;
+      end
+    end
   end
 
   // ring input, one word a cycle, changed on the falling edge
@@ -266,6 +300,7 @@ module tb_scan_host;
     options.extra_words = 0;
     options.hold_gap = 0;
     options.hold_at = 2 + current.div;
+    options.fail_pad = 1'b0;
     options.idle_percent = 0;
     options.gap = 0;
     return options;
@@ -311,6 +346,12 @@ module tb_scan_host;
     ) begin
       expected[shift] = ~expected[shift] & used;
       mask[shift] = used;
+    end
+    if (options.fail_pad) begin
+      for (int unsigned shift = current.chain_length; shift < shifts; shift++) begin
+        expected[shift] = ~expected[shift] & used;
+        mask[shift] = used;
+      end
     end
     repeat (options.flips) begin
       int unsigned shift = $urandom_range(0, current.chain_length - 1);
@@ -791,6 +832,257 @@ module tb_scan_host;
     check_pages();
   endtask
 
+  task automatic scenario_sequence();
+    pattern_options_t options;
+    int unsigned load_index;
+    int unsigned unload_index;
+    restart();
+    configure(1, 4, 2, 8);
+    pattern_run(1, 0, 0);
+    send_capture(capture_gap());
+    drain();
+
+    // a first segment out of sequence that a disable cuts is still listed
+    options = default_options(1'b1, 1'b1);
+    options.wrong_start_segment = 0;
+    load_index = options.load_index;
+    unload_index = options.unload_index;
+    send_pattern(options);
+    wait_until_left(drive_queue.size() / 2);
+    enable(1'b0);
+    drain();
+    enable(1'b1);
+    tick(4);
+    check_pages();
+
+    // so is a repeat of the same first segment that ends with a bad trailer
+    options = default_options(1'b1, 1'b1);
+    options.load_index = load_index;
+    options.unload_index = unload_index;
+    options.wrong_start_segment = 0;
+    options.bad_segment = 0;
+    send_pattern(options);
+    check_pages();
+  endtask
+
+  // return mode returns the unload of every pattern in sequence, also load-only and unobserved
+  task automatic scenario_return_unobserved();
+    pattern_options_t options;
+    restart();
+    make_config(2, 8, 2, 16, 6, 2, 1, 1);
+    send_config();
+    queue_idle(2);
+    options = default_options(1'b1, 1'b0);
+    send_pattern(options);
+    send_capture(capture_gap());
+    options = default_options(1'b1, 1'b1);
+    options.unload_index = (options.unload_index + 9) % 4096;
+    send_pattern(options);
+    send_capture(capture_gap());
+    options = default_options(1'b1, 1'b0);
+    options.segments = 2;
+    send_pattern(options);
+    check_pages();
+  endtask
+
+  // shifts at or past the chain length pulse nothing, compare nothing and return only in the lag
+  task automatic scenario_padding();
+    pattern_options_t options;
+    restart();
+    make_config(1, 8, 1, 8, 5, 1, 1, 1);
+    send_config();
+    queue_idle(2);
+    options = default_options(1'b1, 1'b0);
+    options.pad = 4;
+    send_pattern(options);
+    repeat (2) begin
+      send_capture(capture_gap());
+      options = default_options(1'b1, 1'b1);
+      options.pad = 4;
+      options.fail_pad = 1'b1;
+      options.extra_words = 1;
+      send_pattern(options);
+    end
+    check_pages();
+
+    for (int unsigned div = 1; div <= 9; div += 4) begin
+      make_config(2, 8, div, div * 8 > 64 ? 64 : div * 8, 5, 1, 1, 1);
+      send_config();
+      queue_idle(2);
+      options = default_options(1'b1, 1'b0);
+      send_pattern(options);
+      send_capture(capture_gap());
+      options = default_options(1'b1, 1'b1);
+      options.pad = lag_of(div) + 3;
+      options.extra_words = div > 1 ? div - 1 : 0;
+      send_pattern(options);
+      send_capture(capture_gap());
+      options = default_options(1'b1, 1'b1);
+      options.pad = 0;
+      options.extra_words = div > 1 ? div - 1 : 0;
+      send_pattern(options);
+      check_pages();
+    end
+  endtask
+
+  // a capture whose trailer follows a shift held in a window starts in the cycle after its pulse
+  task automatic scenario_held_capture();
+    pattern_options_t options;
+    restart();
+    for (int unsigned round = 0; round < 4; round++) begin
+      make_config(round % 2 == 0 ? 1 : 2, 8, 2, 16, 1, 10 + 7 * round, 1 + round % 3, 3);
+      send_config();
+      queue_idle(2);
+      options = default_options(1'b1, 1'b0);
+      send_pattern(options);
+      send_capture(capture_gap());
+      send_capture(round);
+      options = default_options(1'b1, 1'b1);
+      options.pad = 0;
+      options.flips = 2;
+      send_pattern(options);
+      send_capture(round);
+      options = default_options(1'b1, 1'b1);
+      options.pad = 0;
+      send_pattern(options);
+      queue_idle(capture_gap());
+      check_pages();
+    end
+  endtask
+
+  // a first segment with a bad trailer lists its unload index as unobserved when it was
+  task automatic scenario_bad_first();
+    pattern_options_t options;
+    restart();
+    make_config(1, 8, 1, 8, 6, 1, 1, 1);
+    send_config();
+    queue_idle(2);
+    options = default_options(1'b1, 1'b0);
+    send_pattern(options);
+    send_capture(capture_gap());
+    options = default_options(1'b1, 1'b1);
+    options.unload_index = (options.unload_index + 5) % 4096;
+    options.bad_segment = 0;
+    options.segments = 2;
+    send_pattern(options);
+    send_capture(capture_gap());
+    options = default_options(1'b1, 1'b1);
+    options.bad_segment = 0;
+    send_pattern(options);
+    check_pages();
+  endtask
+
+  // results_pending while a pattern waits for its next segment, without and with fails
+  task automatic scenario_waiting();
+    pattern_options_t options;
+    restart();
+    make_config(1, 8, 1, 8, 6, 1, 1, 1);
+    send_config();
+    queue_idle(2);
+    options = default_options(1'b1, 1'b0);
+    send_pattern(options);
+    send_capture(capture_gap());
+    options = default_options(1'b1, 1'b1);
+    options.segments = 2;
+    options.missing_segment = 1;
+    send_pattern(options);
+    check_pages();
+    send_capture(capture_gap());
+    options = default_options(1'b1, 1'b1);
+    options.segments = 2;
+    options.missing_segment = 1;
+    options.fail_all = 1'b1;
+    send_pattern(options);
+    check_pages();
+    send_capture(capture_gap());
+    options = default_options(1'b1, 1'b1);
+    send_pattern(options);
+    check_pages();
+  endtask
+
+  // a status frame in the first cycle the settle rule allows, after a shift held in a window
+  task automatic scenario_settle_held();
+    pattern_options_t options;
+    longint pulse_before;
+    restart();
+    for (int unsigned round = 0; round < 3; round++) begin
+      make_config(1, 8, 2, 16, 1, 20 + 10 * round, 1 + round, 2);
+      send_config();
+      queue_idle(2);
+      options = default_options(1'b1, 1'b0);
+      send_pattern(options);
+      send_capture(capture_gap());
+      wait_quiet();
+      send_capture(0);
+      options = default_options(1'b1, 1'b1);
+      options.fail_all = 1'b1;
+      send_pattern(options);
+      drain();
+      #1;
+      pulse_before = models[0].last_pulse;
+      while (models[0].last_pulse == pulse_before) begin
+        tick();
+        #1;
+      end
+      // a word queued now reaches the hop register in the next cycle
+      while (cycle < models[0].last_pulse + SettleAfterPulse - 1) begin
+        tick();
+        #1;
+      end
+      queue_status(0);
+      queue_status(1);
+      queue_status(2);
+      check_pages();
+    end
+  endtask
+
+  // return mode with capture gaps below the minimum and a short settle count
+  task automatic scenario_return_short_gap();
+    pattern_options_t options;
+    restart();
+    for (int unsigned round = 0; round < 24; round++) begin
+      int unsigned div = round % 3 == 0 ? 1 : round % 3 == 1 ? 3 : 8;
+      int unsigned settle = $urandom_range(0, 2);
+      wait_quiet();
+      make_config(2, 8, div, div * 8 > 64 ? 64 : div * 8, $urandom_range(1, 6), settle,
+                  $urandom_range(1, 2), $urandom_range(1, 2));
+      send_config();
+      queue_idle(2);
+      options = default_options(1'b1, 1'b0);
+      send_pattern(options);
+      repeat (4) begin
+        send_capture($urandom_range(0, capture_gap()));
+        options = default_options(1'b1, 1'b1);
+        options.segments = $urandom_range(1, 2);
+        send_pattern(options);
+      end
+      check_pages();
+    end
+  endtask
+
+  // a shift held through a window whose next words come at once, with settle counts 0 to 2
+  task automatic scenario_return_held();
+    pattern_options_t options;
+    restart();
+    for (int unsigned settle = 0; settle <= 2; settle++) begin
+      for (int unsigned hold = 4; hold <= 9; hold++) begin
+        make_config(2, 8, 8 + hold % 2, 64, 3, settle, 4, 5);
+        send_config();
+        queue_idle(2);
+        options = default_options(1'b1, 1'b0);
+        send_pattern(options);
+        send_capture(capture_gap());
+        wait_quiet();
+        send_capture(0);
+        options = default_options(1'b1, 1'b1);
+        options.hold_at = 2 + current.div;
+        options.hold_gap = 3 * settle + hold;
+        send_pattern(options);
+        check_pages();
+      end
+    end
+  endtask
+
   task automatic scenario_random(input int unsigned rounds);
     pattern_options_t options;
     restart();
@@ -806,9 +1098,8 @@ module tb_scan_host;
       repeat ($urandom_range(
           1, 5
       )) begin
-        // returned data is exact only with the minimum capture gap, the other modes may overrun
-        send_capture(mode != 2 && $urandom_range(0, 3) == 0 ? $urandom_range(0, 10
-                     ) : capture_gap());
+        // a gap below the minimum can hold a shift or overrun
+        send_capture($urandom_range(0, 3) == 0 ? $urandom_range(0, 10) : capture_gap());
         options = default_options($urandom_range(0, 7) != 0, $urandom_range(0, 7) != 0);
         options.segments = $urandom_range(1, 3);
         options.flips = $urandom_range(0, 4);
@@ -860,6 +1151,7 @@ module tb_scan_host;
   initial begin
     int unsigned rounds;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
+    watchdog_limit = 2 * (DirectedCycles + longint'(rounds) * RoundCycles);
 
     chains[0] = new(1);
     chains[1] = new(1);
@@ -870,6 +1162,8 @@ module tb_scan_host;
     next_index = 0;
     log_overflows = 0;
     held_without_overrun = 0;
+    pending_after_trailer = 0;
+    pending_after_pulse = 0;
     running = 1'b0;
     cycle = 0;
     driven_now = '0;
@@ -905,6 +1199,24 @@ module tb_scan_host;
     scenario_reconfigure();
     $display("%0d: %s", cycle, "power");
     scenario_power();
+    $display("%0d: %s", cycle, "sequence");
+    scenario_sequence();
+    $display("%0d: %s", cycle, "return_unobserved");
+    scenario_return_unobserved();
+    $display("%0d: %s", cycle, "padding");
+    scenario_padding();
+    $display("%0d: %s", cycle, "held_capture");
+    scenario_held_capture();
+    $display("%0d: %s", cycle, "bad_first");
+    scenario_bad_first();
+    $display("%0d: %s", cycle, "waiting");
+    scenario_waiting();
+    $display("%0d: %s", cycle, "settle_held");
+    scenario_settle_held();
+    $display("%0d: %s", cycle, "return_short_gap");
+    scenario_return_short_gap();
+    $display("%0d: %s", cycle, "return_held");
+    scenario_return_held();
     $display("%0d: %s", cycle, "random");
     scenario_random(rounds);
     wait_quiet();
@@ -921,11 +1233,22 @@ module tb_scan_host;
     end
     $display("%0d checks, %0d log overflows, %0d waits without overrun", checks, log_overflows,
              held_without_overrun);
+    foreach (models[node]) begin
+      $display("%s: pulse delays %p, held delays %p, %0d unobserved returns, %0d dropped passes",
+               models[node].name, models[node].pulse_delay, models[node].held_delay,
+               models[node].unobserved_returns, models[node].dropped_passes);
+      $display("%s: %0d undefined return fields after a held pulse, %0d of them wrong",
+               models[node].name, models[node].undefined_fields, models[node].undefined_misses);
+    end
+    $display("results pending up to %0d cycles after a trailer (at %0d), %0d after a late pulse",
+             pending_after_trailer, pending_after_trailer_at, pending_after_pulse);
 
     if (models[0].shift_pulses < 500 || models[0].capture_sequences < 50 ||
         models[0].overruns < 1 || models[0].return_fields < 200 || models[1].return_fields < 200 ||
         models[0].page_words < 500 || models[0].commits < 30 || models[0].failures < 5 ||
-        log_overflows < 1 || held_without_overrun < 1) begin
+        log_overflows < 1 || held_without_overrun < 1 || models[0].held_pulses < 10 ||
+        models[0].unobserved_returns < 100 || models[0].dropped_passes < 10 ||
+        models[0].undefined_fields < 1) begin
       fail("scenario counts below their minimum");
     end
     if (errors == 0) begin
