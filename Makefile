@@ -9,14 +9,19 @@ YOSYS ?= yosys
 PYTHON ?= python3
 VERILATOR_JOBS ?= 4
 TEST_JOBS ?= 4
-TEST_TIMEOUT ?= 600
+# the 64-node tests run up to about sixteen minutes each under load
+TEST_TIMEOUT ?= 1800
 
 RTL_LIST := rtl/enf_rtl.f
 MACRO_LIST := rtl/enf_macros.f
 CHECKER_LIST := rtl/enf_checkers.f
 WAIVERS := rtl/lint/enf_waivers.vlt
 TB_LIST := dv/tb/tb.f
+# testbench packages shared by the unit, model and top images
+DV_SHARED := dv/model/enf_dv_cfg_pkg.sv
 SUITE := dv/tests/suite.txt
+# measured run times, so that the longest tests start first
+SUITE_TIMES := dv/tests/durations.tsv
 
 list_files = $(filter %.sv %.v %.c %.cc %.cpp,$(shell cat $(1) 2>/dev/null))
 DESIGN_FILES := $(call list_files,$(RTL_LIST)) $(call list_files,$(MACRO_LIST))
@@ -32,9 +37,29 @@ PARAMS_nocompare := NODE_COUNT=8 ENABLE_COMPARE=0
 PARAMS_nobira := NODE_COUNT=8 ENABLE_BIRA=0
 PARAMS_noaxis := NODE_COUNT=8 ENABLE_AXIS=0
 
+# test-only build, every feature at eight nodes, for tests that need no full ring
+PARAMS_small := NODE_COUNT=8
+
 SIM_DIR := $(BUILD)/sim
-SIM_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) -Wno-fatal \
+SIM_FLAGS := --cc --exe --main --timing --assert --verilate-jobs $(VERILATOR_JOBS) -Wno-fatal \
 	--x-assign unique --x-initial unique -O2 --timescale 1ns/1ps -LDFLAGS -lz
+
+# c++ optimization of the models
+SIM_OPT ?= -O1
+SIM_MAKE_FLAGS = OPT_FAST=$(SIM_OPT) OPT_SLOW= OPT_GLOBAL=-Os
+
+# the node testbench's initial process holds every task of the bench inlined into one function of
+# about 19 MB, on which verilator's gate pass takes about ten minutes and an optimizing compile
+# about twenty, so that image is built without both
+IMAGE_FLAGS_unit_node := -fno-gate
+IMAGE_OPT_unit_node := -O0
+
+# the verilator runtime library is compiled once and copied into every image built with the same
+# switches, the others compile their own
+RUNTIME_DIR ?= $(SIM_DIR)/runtime
+RUNTIME_OBJECTS := verilated.o verilated_timing.o verilated_threads.o
+RUNTIME_STAMP := $(RUNTIME_DIR)/runtime.stamp
+RUNTIME_SWITCHES := ^VM_(TIMING|COVERAGE|TRACE[A-Z_]*|VPI|SC|PROFC) =
 
 # gate-level test cores and their expected responses, generated into the build folder
 CORE_SOURCES := dv/tests/cases/cores
@@ -46,24 +71,29 @@ VENV := $(BUILD)/venv
 KYUPY_VERSION := 0.0.5
 KYUPY_STAMP := $(VENV)/kyupy-$(KYUPY_VERSION)
 
-.PHONY: lint elab test targets images cores mutants clean
+.PHONY: lint elab test targets images cores mutants synth clean
 
 # lint
+# each build is linted by both tools as separate jobs, so the 64-node verilator run sets the time
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
-.PHONY: $(LINT_TARGETS)
+LINT_VERILATOR_TARGETS := $(addsuffix -verilator,$(LINT_TARGETS))
+LINT_SLANG_TARGETS := $(addsuffix -slang,$(LINT_TARGETS))
+.PHONY: $(LINT_TARGETS) $(LINT_VERILATOR_TARGETS) $(LINT_SLANG_TARGETS)
 
 lint: $(LINT_TARGETS)
 
-$(LINT_TARGETS): lint-%:
-	@status=0; \
-	echo "lint $*: verilator"; \
-	$(VERILATOR) --lint-only -Wall --quiet --top-module enf_top $(addprefix -G,$(PARAMS_$*)) \
-	  $(WAIVERS) $(DESIGN_LISTS) -f $(CHECKER_LIST) || status=1; \
-	echo "lint $*: slang"; \
-	$(SLANG) -q -Werror --top enf_top $(addprefix -G ,$(PARAMS_$*)) \
-	  $(DESIGN_LISTS) -f $(CHECKER_LIST) || status=1; \
-	if [ $$status -ne 0 ]; then echo "lint $*: FAILED"; exit 1; fi; \
-	echo "lint $*: clean"
+$(LINT_TARGETS): lint-%: lint-%-verilator lint-%-slang
+	@echo "lint $*: clean"
+
+$(LINT_VERILATOR_TARGETS): lint-%-verilator:
+	@$(VERILATOR) --lint-only -Wall --quiet --top-module enf_top $(addprefix -G,$(PARAMS_$*)) \
+	  $(WAIVERS) $(DESIGN_LISTS) -f $(CHECKER_LIST) || { echo "lint $*: verilator FAILED"; exit 1; }
+	@echo "lint $*: verilator clean"
+
+$(LINT_SLANG_TARGETS): lint-%-slang:
+	@$(SLANG) -q -Werror --top enf_top $(addprefix -G ,$(PARAMS_$*)) \
+	  $(DESIGN_LISTS) -f $(CHECKER_LIST) || { echo "lint $*: slang FAILED"; exit 1; }
+	@echo "lint $*: slang clean"
 
 # elaboration checks
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
@@ -72,7 +102,12 @@ ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr t:$$_DLATCH* t:$$_SR*
 ELAB_PROBLEMS := Assertion failed|found logic loop|conflicting drivers|no driver|ERROR
 
-ELAB_SCRIPT = read_slang --top enf_top $(addprefix -G ,$(PARAMS_$*)) $(DESIGN_LISTS); \
+# the flattened 64-node default build needs about 18 GB in yosys, more than the machines here
+# give it beside the other jobs, so the default build is elaborated at eight nodes like the others
+ELAB_PARAMS_default := NODE_COUNT=8
+elab_params = $(or $(ELAB_PARAMS_$(1)),$(PARAMS_$(1)))
+
+ELAB_SCRIPT = read_slang --top enf_top $(addprefix -G ,$(call elab_params,$*)) $(DESIGN_LISTS); \
 	hierarchy -check -top enf_top; \
 	proc; \
 	select -assert-none $(LATCH_CELLS); \
@@ -135,52 +170,129 @@ $(CORE_PATTERNS) &: dv/tests/cases/enf_scan_patterns.py $(CORE_NETLISTS) $(KYUPY
 	  exit 1; }
 
 # simulation images
+# the c++ is compiled by a recursive make that shares the job slots of this one
 define verilate
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "build $(notdir $(@D))"
-	@$(VERILATOR) $(SIM_FLAGS) --top-module $(1) --Mdir $(@D) -o sim $(2) > $(@D)/build.log 2>&1 || { \
+	@$(VERILATOR) $(SIM_FLAGS) $(IMAGE_FLAGS_$(notdir $(@D))) --top-module $(1) --Mdir $(@D) -o sim $(2) \
+	  > $(@D)/build.log 2>&1 || { \
 	  grep -E -A4 '%Error' $(@D)/build.log | head -n 40; \
+	  echo "build $(notdir $(@D)) FAILED, log in $(@D)/build.log"; \
+	  exit 1; }
+	@if [ "$$(grep -hE '$(RUNTIME_SWITCHES)' $(@D)/V$(1).mk $(@D)/V$(1)_classes.mk)" = \
+	  "$$(cat $(RUNTIME_DIR)/switches)" ]; then \
+	  cp $(addprefix $(RUNTIME_DIR)/,$(RUNTIME_OBJECTS)) $(@D)/; \
+	fi
+	+@$(MAKE) --no-print-directory -C $(@D) -f V$(1).mk $(SIM_MAKE_FLAGS) \
+	  $(addprefix OPT_FAST=,$(IMAGE_OPT_$(notdir $(@D)))) >> $(@D)/build.log 2>&1 || { \
+	  grep -E -A4 'error' $(@D)/build.log | head -n 40; \
 	  echo "build $(notdir $(@D)) FAILED, log in $(@D)/build.log"; \
 	  exit 1; }
 endef
 
-IMAGES := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$2}' $(SUITE) 2>/dev/null | sort -u)
+$(RUNTIME_STAMP):
+	@mkdir -p $(@D)
+	@echo "build runtime"
+	@printf 'module enf_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(@D)/enf_runtime.sv
+	@$(VERILATOR) $(SIM_FLAGS) --top-module enf_runtime --Mdir $(@D) -o runtime $(@D)/enf_runtime.sv \
+	  > $(@D)/build.log 2>&1
+	+@$(MAKE) --no-print-directory -C $(@D) -f Venf_runtime.mk $(SIM_MAKE_FLAGS) $(RUNTIME_OBJECTS) \
+	  >> $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; echo "build runtime FAILED"; exit 1; }
+	@grep -hE '$(RUNTIME_SWITCHES)' $(@D)/Venf_runtime.mk $(@D)/Venf_runtime_classes.mk > $(@D)/switches
+	@touch $@
+
+# the 64-node image is the longest build, so it is started first
+SUITE_IMAGES := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$2}' $(SUITE) 2>/dev/null | sort -u)
+IMAGES := $(filter top_default,$(SUITE_IMAGES)) $(filter-out top_default,$(SUITE_IMAGES))
 
 images: $(IMAGES:%=$(SIM_DIR)/%/sim)
 
-$(SIM_DIR)/unit_%/sim: $(DESIGN_DEPS) $$(wildcard dv/unit/$$*/*)
-	$(call verilate,tb_$*,$(DESIGN_LISTS) -f $(CHECKER_LIST) $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp))
+# benches of whole nodes with the default parameters link the node library as the top images do
+UNIT_NODE_BENCHES := node node_regs
+unit_design = $(if $(filter $(1),$(UNIT_NODE_BENCHES)),$(TOP_DESIGN_FILES) \
+  $(SIM_DIR)/node_c1_b1/enf_node_wrapper.sv $(abspath $(SIM_DIR)/node_c1_b1/libenf_node.a),$(DESIGN_LISTS))
 
-$(SIM_DIR)/top_%/sim: $(DESIGN_DEPS) $(wildcard dv/tb/* dv/model/*) $(TB_FILES) $(CORE_NETLISTS) \
-  $(CORE_PATTERNS)
+$(SIM_DIR)/unit_%/sim: $(RUNTIME_STAMP) $(DESIGN_DEPS) $(DV_SHARED) $$(wildcard dv/unit/$$*/*) \
+  $$(if $$(filter $$*,$$(UNIT_NODE_BENCHES)),$$(SIM_DIR)/node_c1_b1/libenf_node.a)
+	$(call verilate,tb_$*,$(call unit_design,$*) -f $(CHECKER_LIST) $(DV_SHARED) \
+	  $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp))
+
+# node library
+# verilator writes the code of every instance of a large module apart, so 64 nodes came to 1.2 GB
+# of c++. the top images therefore link the node as a library, verilated and compiled once for
+# each pair of node parameters through the wrapper module that verilator writes for it, with the
+# node's checkers inside.
+NODE_LIB_FLAGS := --cc --assert --verilate-jobs $(VERILATOR_JOBS) -Wno-fatal \
+	--x-assign unique --x-initial unique -O2 --timescale 1ns/1ps
+TOP_DESIGN_FILES := $(filter-out rtl/enf_node.sv,$(DESIGN_FILES))
+node_param = $(or $(patsubst $(1)=%,%,$(filter $(1)=%,$(PARAMS_$(2)))),1)
+node_lib = $(SIM_DIR)/node_c$(call node_param,ENABLE_COMPARE,$(1))_b$(call node_param,ENABLE_BIRA,$(1))
+
+# kept, because make would remove it as an intermediate of the top image
+.PRECIOUS: $(SIM_DIR)/node_%/libenf_node.a
+
+# node_c<compare>_b<bira>. the wrapper gets the node's parameters and refuses other values.
+$(SIM_DIR)/node_%/libenf_node.a: $(DESIGN_DEPS)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build node_$*"
+	@compare=$(patsubst c%,%,$(word 1,$(subst _, ,$*))); bira=$(patsubst b%,%,$(word 2,$(subst _, ,$*))); \
+	$(VERILATOR) $(NODE_LIB_FLAGS) --lib-create enf_node --top-module enf_node --Mdir $(@D) \
+	  -GENABLE_COMPARE=$$compare -GENABLE_BIRA=$$bira $(DESIGN_LISTS) -f $(CHECKER_LIST) \
+	  > $(@D)/build.log 2>&1 || { \
+	  grep -E -A4 '%Error' $(@D)/build.log | head -n 40; \
+	  echo "build node_$* FAILED, log in $(@D)/build.log"; \
+	  exit 1; }; \
+	sed -e 's/^module enf_node (/module enf_node #(\n    parameter bit ENABLE_COMPARE = 1,\n    parameter bit ENABLE_BIRA = 1\n) (/' \
+	  -e "s/^endmodule/    initial begin\n        if (ENABLE_COMPARE != $$compare || ENABLE_BIRA != $$bira) begin\n            \$$fatal(1, \"enf_node library built with other parameters\");\n        end\n    end\nendmodule/" \
+	  $(@D)/enf_node.sv > $(@D)/enf_node_wrapper.sv
+	@grep -q 'parameter bit ENABLE_BIRA' $(@D)/enf_node_wrapper.sv && \
+	  grep -q 'library built with other parameters' $(@D)/enf_node_wrapper.sv || { \
+	  echo "build node_$* FAILED, the library wrapper has an unknown form"; \
+	  exit 1; }
+	+@$(MAKE) --no-print-directory -C $(@D) -f Venf_node.mk $(SIM_MAKE_FLAGS) libenf_node.a >> $(@D)/build.log 2>&1 || { \
+	  grep -E -A4 'error' $(@D)/build.log | head -n 40; \
+	  echo "build node_$* FAILED, log in $(@D)/build.log"; \
+	  exit 1; }
+
+# the expected responses are read at run time, so the images wait for the netlists only
+$(SIM_DIR)/top_%/sim: $(RUNTIME_STAMP) $$(call node_lib,$$*)/libenf_node.a $(DESIGN_DEPS) \
+  $(wildcard dv/tb/* dv/model/* dv/tests/cases/*.svh) $(TB_FILES) $(CORE_NETLISTS)
 	@if [ ! -f $(TB_LIST) ]; then echo "build top_$* FAILED, $(TB_LIST) not found"; exit 1; fi
 	@if [ -z "$(PARAMS_$*)" ]; then echo "build top_$* FAILED, no build named $*"; exit 1; fi
-	$(call verilate,tb_top,$(addprefix -G,$(PARAMS_$*)) $(DESIGN_LISTS) -f $(CHECKER_LIST) -f $(TB_LIST) \
-	  $(CORE_NETLISTS))
+	$(call verilate,tb_top,$(addprefix -G,$(PARAMS_$*)) $(TOP_DESIGN_FILES) $(call node_lib,$*)/enf_node_wrapper.sv \
+	  -f $(CHECKER_LIST) $(DV_SHARED) -f $(TB_LIST) $(CORE_NETLISTS) $(abspath $(call node_lib,$*)/libenf_node.a))
 
-$(SIM_DIR)/model_selftest/sim: rtl/enf_pkg.sv $(wildcard dv/model/*) dv/tb/enf_dpi.c
-	$(call verilate,tb_model_selftest,rtl/enf_pkg.sv +incdir+dv/model dv/model/enf_dv_pkg.sv \
+$(SIM_DIR)/model_selftest/sim: $(RUNTIME_STAMP) rtl/enf_pkg.sv $(wildcard dv/model/*) dv/tb/enf_dpi.c
+	$(call verilate,tb_model_selftest,rtl/enf_pkg.sv $(DV_SHARED) +incdir+dv/model dv/model/enf_dv_pkg.sv \
 	  dv/model/tb_model_selftest.sv dv/tb/enf_dpi.c)
 
 # an image that does not build fails its tests in the runner
 test:
-	@$(MAKE) --no-print-directory -k images || true
+	@$(MAKE) --no-print-directory -k images cores || true
 	@status=0; \
 	$(PYTHON) dv/run_suite.py --suite $(SUITE) --images $(SIM_DIR) --logs $(BUILD)/tests \
-	  --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --plusargs +core_patterns=$(CORE_DIR) || status=$$?; \
+	  --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --estimates $(SUITE_TIMES) \
+	  --plusargs +core_patterns=$(CORE_DIR) || status=$$?; \
 	grep -h -E '^TARGET1 (node_latency_summary|status_latency)' $(BUILD)/tests/top_latency.log 2>/dev/null | \
 	  sed -E 's/ header=[0-9a-f]+//' | sort | uniq -c; \
+	grep -h -E '^TARGET[34] ' $(BUILD)/tests/bira_target3.log $(BUILD)/tests/fuse_target4.log \
+	  $(BUILD)/tests/top_fuse_target4.log 2>/dev/null; \
 	exit $$status
 
 # target 2 runs 2.47 million cycles at 64 nodes, about eleven minutes, so it is kept out of test
-targets: $(SIM_DIR)/top_default/sim
+targets: $(SIM_DIR)/top_default/sim $(CORE_PATTERNS)
 	@$(PYTHON) dv/run_suite.py --suite dv/tests/targets.txt --images $(SIM_DIR) --logs $(BUILD)/targets \
 	  --jobs 1 --timeout 1800 --plusargs +core_patterns=$(CORE_DIR)
 	@grep -h '^TARGET' $(BUILD)/targets/*.log
 
 mutants:
-	@bash dv/mutants/run.sh dv/mutants/mutants.tsv
+	@BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh dv/mutants/mutants.tsv
+
+# full-size default build through the flow's synthesis, timed at the slow corner, outside ci
+synth:
+	@bash syn/synth.sh $(BUILD)/syn
 
 clean:
 	rm -rf $(SIM_DIR) $(BUILD)/elab $(BUILD)/tests $(BUILD)/mutants $(CORE_DIR)

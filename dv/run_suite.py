@@ -40,6 +40,35 @@ def parse_suite(path):
     return tests, problems
 
 
+def read_durations(path):
+    durations = {}
+    if os.path.isfile(path):
+        with open(path, encoding="utf-8") as saved:
+            for line in saved:
+                fields = line.split("\t")
+                if len(fields) == 2:
+                    try:
+                        durations[fields[0]] = float(fields[1])
+                    except ValueError:
+                        pass
+    return durations
+
+
+def run_order(tests, durations):
+    """Longest tests first, by measured or listed durations or, for a new test, by image."""
+
+    def weight(test):
+        if test["name"] in durations:
+            return durations[test["name"]]
+        if test["image"] == "top_default":
+            return 1000.0
+        if test["image"].startswith("top_"):
+            return 100.0
+        return 10.0
+
+    return sorted(tests, key=weight, reverse=True)
+
+
 def seed_of(name):
     # fixed per test name, and never zero, which would make Verilator pick a random seed
     return zlib.crc32(name.encode()) % 2147483646 + 1
@@ -89,6 +118,8 @@ def main():
     parser.add_argument("--timeout", type=float, default=600.0)
     parser.add_argument("--only", action="append", default=[], help="run only this test")
     parser.add_argument("--results", help="write name, status and outcome of each test here")
+    parser.add_argument("--estimates", help="test names and run times in seconds, tab-separated, "
+                        "for the run order of tests not yet run in this log folder")
     parser.add_argument("--plusargs", action="append", default=[],
                         help="plusargs added after those of every test, separated by spaces")
     args = parser.parse_args()
@@ -109,15 +140,20 @@ def main():
     os.makedirs(args.logs, exist_ok=True)
     extra_plusargs = [arg for group in args.plusargs for arg in group.split()]
 
+    # the pool takes tests in submission order, so the longest start first
+    durations_path = os.path.join(args.logs, "durations.tsv")
+    durations = read_durations(args.estimates) if args.estimates else {}
+    durations.update(read_durations(durations_path))
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_test, test, args.images, args.logs, args.timeout,
                                extra_plusargs): test
-                   for test in tests}
+                   for test in run_order(tests, durations)}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
             outcome, reason, elapsed, log_path = future.result()
             outcomes[test["name"]] = (outcome, reason)
+            durations[test["name"]] = elapsed
             label = "PASS" if outcome == "pass" else "FAIL"
             if test["status"] == "known":
                 label = "KNOWN"
@@ -131,6 +167,10 @@ def main():
                  if test["status"] == "pass" and outcomes[test["name"]][0] != "pass")
     failed += len(problems)
     known = [test for test in tests if test["status"] == "known"]
+
+    with open(durations_path, "w", encoding="utf-8") as saved:
+        for name, elapsed in sorted(durations.items()):
+            saved.write(f"{name}\t{elapsed:.1f}\n")
 
     if args.results:
         with open(args.results, "w", encoding="utf-8") as results:
