@@ -5,6 +5,7 @@ package enf_dv_pkg;
   timeunit 1ps; timeprecision 1ps;
 
   import enf_pkg::*;
+  import enf_dv_cfg_pkg::*;
 
   import "DPI-C" function int unsigned enf_dpi_crc32(
     input int unsigned crc,
@@ -113,63 +114,6 @@ package enf_dv_pkg;
     return ERR_NONE;
   endfunction
 
-  function automatic bit fields_disjoint(input int unsigned first, input int unsigned second,
-                                         input int unsigned width);
-    return first + width <= second || second + width <= first;
-  endfunction
-
-  // node-side configuration legality
-  function automatic bit cfg_legal(
-      input logic [WordWidth-1:0] slice_word, input logic [WordWidth-1:0] chain_word,
-      input logic [WordWidth-1:0] capture_word, input bit enable_compare = 1'b1);
-    int unsigned stim;
-    int unsigned width;
-    int unsigned expect_offset;
-    int unsigned mask;
-    int unsigned ret;
-    int unsigned mode;
-    int unsigned chain_length;
-    int unsigned chain_count;
-    int unsigned div;
-    int unsigned pulse_count;
-    int unsigned pulse_spacing;
-    stim = slice_word[4:0];
-    width = slice_word[8:5];
-    expect_offset = slice_word[13:9];
-    mask = slice_word[18:14];
-    ret = slice_word[23:19];
-    mode = slice_word[25:24];
-    chain_length = chain_word[15:0];
-    chain_count = chain_word[22:16];
-    div = chain_word[29:23];
-    pulse_count = capture_word[10:8];
-    pulse_spacing = capture_word[15:11];
-
-    // reserved bits in every mode, then nothing more for mode 0
-    if (slice_word[31:26] != '0 || chain_word[31:30] != '0) return 1'b0;
-    if (mode == SCAN_OFF) return 1'b1;
-    if (mode == SCAN_COMPARE && !enable_compare) return 1'b0;
-
-    if (width < 1 || width > 8) return 1'b0;
-    if (stim + width > 32) return 1'b0;
-    if (mode == SCAN_COMPARE && (expect_offset + width > 32 || mask + width > 32)) return 1'b0;
-    if (mode == SCAN_RETURN && ret + width > 32) return 1'b0;
-    if (chain_count < 1 || chain_count > 64) return 1'b0;
-    if (chain_length < 1) return 1'b0;
-    if (div < 1 || div > 64) return 1'b0;
-    if (div * width < chain_count) return 1'b0;
-    if (pulse_count < 1 || pulse_count > 4) return 1'b0;
-    if (pulse_spacing < 1) return 1'b0;
-
-    if (mode == SCAN_COMPARE) begin
-      if (!fields_disjoint(stim, expect_offset, width)) return 1'b0;
-      if (!fields_disjoint(stim, mask, width)) return 1'b0;
-      if (!fields_disjoint(expect_offset, mask, width)) return 1'b0;
-    end
-    if (mode == SCAN_RETURN && !fields_disjoint(ret, stim, width)) return 1'b0;
-    return 1'b1;
-  endfunction
-
   function automatic logic [WordWidth-1:0] unavailable_word(input int unsigned node,
                                                             input bit results_lost);
     logic [WordWidth-1:0] word;
@@ -183,6 +127,12 @@ package enf_dv_pkg;
   `include "enf_packet.svh"
   `include "enf_packet_gen.svh"
   `include "enf_scan_model.svh"
+  `include "enf_spare_alloc.svh"
+  `include "enf_mem_model_bira.svh"
+  `include "enf_mem_model_sram.svh"
+  `include "enf_mem_model.svh"
+  `include "enf_fuse_model.svh"
+  `include "enf_reg_model.svh"
   `include "enf_ref_model.svh"
   `include "enf_scoreboard.svh"
 

@@ -16,6 +16,25 @@ typedef struct {
   logic [WordWidth-1:0] care;
 } enf_expect_t;
 
+// words at the ingress in one cycle: the test port, and a word that another port transferred
+typedef struct {
+  bit                   tp_valid;
+  logic [WordWidth-1:0] tp_data;
+  bit                   other_valid;
+  logic [WordWidth-1:0] other_data;
+  bit                   other_last;
+  enf_source_e          other_source;
+  bit                   axis_offered;
+  bit                   tap_close;
+} enf_model_input_t;
+
+typedef struct {
+  logic [WordWidth-1:0] data;
+  logic [WordWidth-1:0] care;
+  longint               packet;
+  int                   kind;
+} enf_axis_expect_t;
+
 typedef enum int {
   FORK_NONE,
   FORK_AVAIL
@@ -67,6 +86,13 @@ class enf_model_context;
   logic [MaxNodeCount-1:0] power_init;
   logic [MaxNodeCount-1:0] enable_init;
 
+  // fuse status is open until the commands that change it are known to have finished
+  enf_fuse_model fuse;
+  longint fuse_open_until;
+  bit lock_valid;
+  logic [1:0] lock_owner;
+  longint error_clears[$];
+
   enf_node_event_t events[$];
   enf_id_list node_events[];
 
@@ -78,6 +104,7 @@ class enf_model_context;
   string case_names[$];
   bit trace;
   enf_scan_context scan;
+  enf_mem_context mem;
 
   function new(input int unsigned node_count, input bit enable_axis, input bit enable_compare);
     this.node_count = node_count;
@@ -93,6 +120,10 @@ class enf_model_context;
     foreach (node_events[k]) node_events[k] = new();
     trace = $test$plusargs("enf_model_trace");
     scan = new(node_count);
+    mem = new(node_count);
+    fuse_open_until = 0;
+    lock_valid = 1'b0;
+    lock_owner = '0;
   endfunction
 
   function void clear_events();
@@ -153,6 +184,43 @@ class enf_model_context;
     if (error != ERR_NONE) records[header_cycle].error = error;
   endfunction
 
+  // Commands from CTRL packets enter the fuse model's queue. Every candidate world passes the
+  // same trailer, so the queue takes each packet's command once.
+  logic [WordWidth-1:0] packet_commands[$];
+  longint last_command_cycle = -1;
+
+  // An analyze reads about 130 node registers per node at one access every other cycle, and a
+  // burn with nothing to program adds little, so this bounds every command that needs no pulse.
+  function longint command_bound();
+    return longint'(300 * node_count + 6000);
+  endfunction
+
+  function void ctrl_command(input longint cycle, input logic [WordWidth-1:0] word);
+    if (cycle == last_command_cycle) return;
+    last_command_cycle = cycle;
+    if (word[31:4] != '0 || word[3:0] > 4'd5) begin
+      fuse.undefined_command();
+      log_setup($sformatf("undefined %0d", cycle), cycle, $sformatf("undefined CTRL command %08h", word), -1);
+      return;
+    end
+    if (word[3:0] == 4'd0) return;
+    packet_commands.push_back(word);
+    if (!fuse.enqueue(int'(word[3:0]))) begin
+      log_setup($sformatf("overflow %0d", cycle), cycle, $sformatf("CTRL command %0d dropped, queue full", word[3:0]), -1);
+      return;
+    end
+
+    // status stays open while commands wait for a session, until the test sees the queue empty
+    if (fuse.waiting.size() != 0) fuse_open_until = 64'h7FFF_FFFF_FFFF_FFFF;
+    else fuse_open_until = ((fuse_open_until > cycle) ? fuse_open_until : cycle) + command_bound();
+    log_setup($sformatf("command %0d", cycle), cycle, $sformatf("CTRL command %0d", word[3:0]), -1);
+  endfunction
+
+  // commands that waited out a session that has now ended
+  function void session_closed();
+    if (fuse != null) void'(fuse.start_ready());
+  endfunction
+
   // entries are shared by every candidate world, so a repeated key only widens the node set
   function void log_setup(input string key, input longint cycle, input string text, input int node,
                           input bit node_event = 1'b0);
@@ -206,6 +274,8 @@ class enf_model_world;
   logic [WordWidth-1:0] page_select;
   logic [WordWidth-1:0] first_words[3];
   enf_owner_e owner;
+  enf_source_e port_source;
+  enf_source_e discard_source;
   int unsigned release_count;
   logic [CounterWidth-1:0] header_errors;
   logic [CounterWidth-1:0] crc_errors;
@@ -214,6 +284,7 @@ class enf_model_world;
   logic [CounterWidth-1:0] framing_errors;
   logic [3:0] last_code;
   logic [WordWidth-1:0] last_header;
+  longint error_total;
 
   // ring word between the ingress and the nodes
   int stage;
@@ -225,18 +296,26 @@ class enf_model_world;
   int ring_index;
   longint ring_packet;
   int ring_owner;
+  enf_source_e ring_source;
 
   // egress
   bit egress_return;
   int unsigned egress_crc;
+  enf_source_e egress_source;
+  enf_axis_expect_t axis_expected[$];
 
   // scan hosts, and bits of the ring word that the model cannot know
   enf_scan_node scan[];
+  enf_mem_node mem[];
   logic [WordWidth-1:0] ring_care;
+
+  // test scheduler and interrupt sources
+  enf_irq_model irq;
   bit egress_exact;
 
   enf_expect_t expected[$];
   string choices;
+  longint fill_cycle;
 
   function new(input enf_model_context ctx);
     this.ctx = ctx;
@@ -251,16 +330,21 @@ class enf_model_world;
     lost_clear = new[node_count];
     scan = new[node_count];
     foreach (scan[k]) scan[k] = new(k);
+    mem = new[node_count];
+    foreach (mem[k]) mem[k] = new(k);
+    irq = new(node_count);
     reset_state(0);
   endfunction
 
   function void reset_state(input longint cycle);
     for (int k = 0; k < int'(node_count); k++) begin
+      mem[k].reset_core();
       reset_partition(k);
       node_packet[k] = NODE_IDLE;
       node_time[k]   = cycle;
       lost_clear[k]  = cycle;
     end
+    irq.reset(cycle);
     avail_low.delete();
     avail_high.delete();
     in_packet = 1'b0;
@@ -274,6 +358,8 @@ class enf_model_world;
     page_select = '0;
     first_words = '{default: '0};
     owner = OWNER_NONE;
+    port_source = SRC_TEST_PORT;
+    discard_source = SRC_TEST_PORT;
     release_count = 0;
     header_errors = '0;
     crc_errors = '0;
@@ -282,11 +368,15 @@ class enf_model_world;
     framing_errors = '0;
     last_code = '0;
     last_header = '0;
+    error_total = 0;
     stage = 0;
     ring_valid = 1'b0;
     egress_return = 1'b0;
     egress_crc = 0;
+    egress_source = SRC_TEST_PORT;
+    ring_source = SRC_TEST_PORT;
     expected.delete();
+    axis_expected.delete();
   endfunction
 
   function void reset_partition(input int k);
@@ -296,6 +386,7 @@ class enf_model_world;
     config_valid[k] = 1'b0;
     config_error[k] = 1'b0;
     scan[k].reset_partition();
+    mem[k].reset_partition();
   endfunction
 
   function enf_model_world clone();
@@ -321,6 +412,8 @@ class enf_model_world;
     other.page_select = page_select;
     other.first_words = first_words;
     other.owner = owner;
+    other.port_source = port_source;
+    other.discard_source = discard_source;
     other.release_count = release_count;
     other.header_errors = header_errors;
     other.crc_errors = crc_errors;
@@ -329,6 +422,7 @@ class enf_model_world;
     other.framing_errors = framing_errors;
     other.last_code = last_code;
     other.last_header = last_header;
+    other.error_total = error_total;
     other.stage = stage;
     other.ring_valid = ring_valid;
     other.ring_kind = ring_kind;
@@ -338,11 +432,16 @@ class enf_model_world;
     other.ring_index = ring_index;
     other.ring_packet = ring_packet;
     other.ring_owner = ring_owner;
+    other.ring_source = ring_source;
     other.egress_return = egress_return;
     other.egress_crc = egress_crc;
+    other.egress_source = egress_source;
+    other.axis_expected = axis_expected;
     other.expected = expected;
     other.choices = choices;
     foreach (scan[k]) other.scan[k] = scan[k].copy();
+    foreach (mem[k]) other.mem[k] = mem[k].copy();
+    other.irq = irq.copy();
     other.ring_care = ring_care;
     other.egress_exact = egress_exact;
     return other;
@@ -369,7 +468,9 @@ class enf_model_world;
         ownership_errors != other.ownership_errors || framing_errors != other.framing_errors ||
         last_code != other.last_code || last_header != other.last_header ||
         stage != other.stage || egress_return != other.egress_return ||
-        egress_crc != other.egress_crc) begin
+        egress_crc != other.egress_crc || port_source != other.port_source ||
+        discard_source != other.discard_source || egress_source != other.egress_source ||
+        axis_expected.size() != other.axis_expected.size()) begin
       return 1'b0;
     end
     if (expected.size() != other.expected.size()) return 1'b0;
@@ -379,6 +480,7 @@ class enf_model_world;
       if (expected[i].valid && expected[i].care != other.expected[i].care) return 1'b0;
     end
     foreach (scan[k]) if (!scan[k].same_as(other.scan[k])) return 1'b0;
+    foreach (mem[k]) if (!mem[k].same_as(other.mem[k])) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -492,10 +594,30 @@ class enf_model_world;
     status.config_error = config_error[k];
     status |= scan[k].status_bits();
     ring_care &= scan[k].status_care(node_time[k]);
+    status |= mem[k].status_bits();
+    ring_care &= mem[k].status_care(node_time[k]);
+    if (node_time[k] < ctx.fuse_open_until) begin
+      ring_care[19] = 1'b0;
+      ring_care[20] = 1'b0;
+    end
     return status;
   endfunction
 
+  // While a repair command may still be running, the repair state it writes is open: pages 7 to
+  // 15, and the command error fields of page 4 that a refused soft repair sets.
+  function logic [WordWidth-1:0] repair_command_care(input int k, input int page, input int index);
+    if (node_time[k] >= ctx.fuse_open_until) return '1;
+    if (page >= 7) return '0;
+    if (page == 4 && index == 1) return 32'hFF00_E1FF;
+    return '1;
+  endfunction
+
   function logic [WordWidth-1:0] page_word(input int k, input int index, input bit results_lost);
+    if (page_select[3:0] >= 4'd4) begin
+      ring_care &= mem[k].page_care(int'(page_select[3:0]), index, node_time[k]);
+      ring_care &= repair_command_care(k, int'(page_select[3:0]), index);
+      return mem[k].page_word(int'(page_select[3:0]), index);
+    end
     if (page_select[3:0] != 4'd0) begin
       ring_care &= scan[k].page_care(int'(page_select[3:0]), node_time[k]);
       return scan[k].page_word(int'(page_select[3:0]), index);
@@ -525,10 +647,24 @@ class enf_model_world;
       4: begin
         word[3:0] = last_code;
         word[5:4] = owner;
+        word[6]   = ctx.lock_valid;
+        word[8:7] = ctx.lock_owner;
       end
       5: word = last_header;
-      6: word = ctx.fuse_status;
-      7: word = ctx.sched_status;
+      6: begin
+        if (ctx.fuse == null) begin
+          word = ctx.fuse_status;
+        end else begin
+          word = ctx.fuse.status();
+          ring_care &= (fill_cycle < ctx.fuse_open_until) ? '0 : ctx.fuse.status_care();
+        end
+      end
+      7: begin
+        logic [WordWidth-1:0] care;
+        irq.bist_status(word, care);
+        ring_care &= care;
+        if (fill_cycle < ctx.fuse_open_until) ring_care[17] = 1'b0;
+      end
       8: begin
         word[7:0] = ctx.node_count[7:0];
         word[8]   = ctx.enable_axis;
@@ -553,13 +689,51 @@ class enf_model_world;
     endcase
     last_code   = code[3:0];
     last_header = word;
+    error_total++;
     ctx.log_setup($sformatf("err %0d", cycle), cycle, $sformatf(
                   "ingress error %s on header %08h", error_name(code), word), -1);
   endfunction
 
-  // ingress: port register and check stage of the test port
-  function void ingress(input longint cycle, input bit valid, input logic [WordWidth-1:0] data);
+  // idle for the release time and the stall limit: the owner's source offers nothing
+  function bit owner_idle(input enf_model_input_t in);
+    case (owner)
+      OWNER_AXIS: return !in.axis_offered;
+      OWNER_TAP: return !(in.other_valid && in.other_source == SRC_TAP);
+      default: return !in.tp_valid;
+    endcase
+  endfunction
+
+  function void clear_errors(input longint cycle, input string why);
+    header_errors = '0;
+    crc_errors = '0;
+    truncations = '0;
+    ownership_errors = '0;
+    framing_errors = '0;
+    last_code = '0;
+    last_header = '0;
+    ctx.log_setup($sformatf("clear %0d", cycle), cycle, why, -1);
+  endfunction
+
+  function void bad_trailer(input longint cycle, input int code);
+    count_error(code, header, cycle);
+    ctx.note_end(header_cycle, cycle, code);
+    in_packet = 1'b0;
+    release_count = 0;
+    ring_valid = 1'b1;
+    ring_kind = KIND_TRAILER;
+    ring_ok = 1'b0;
+    ring_data = '0;
+    ring_index = -2;
+  endfunction
+
+  // ingress: port registers and check stage
+  function void ingress(input longint cycle, input enf_model_input_t in);
     int error;
+    bit valid;
+    bit last;
+    bit idle;
+    logic [WordWidth-1:0] data;
+    enf_source_e source;
     ring_valid = 1'b0;
     ring_kind = KIND_NONE;
     ring_ok = 1'b0;
@@ -569,20 +743,70 @@ class enf_model_world;
     ring_care = '1;
     ring_packet = -1;
     ring_header = header;
+    ring_source = port_source;
+    fill_cycle = cycle + 1;
+
+    // a register clear acts ahead of an error counted at the same edge
+    foreach (ctx.error_clears[i]) begin
+      if (ctx.error_clears[i] <= cycle + 1 && ctx.error_clears[i] > cycle) begin
+        clear_errors(cycle, "ERROR_CLEAR write");
+      end
+    end
+
+    // test-port words while another port owns the ring are dropped one by one
+    if (in.tp_valid && (in.other_valid || owner == OWNER_TAP || owner == OWNER_AXIS)) begin
+      count_error(ERR_OWNERSHIP, in.tp_data, cycle);
+      in.tp_valid = 1'b0;
+    end
+    if (in.other_valid) begin
+      valid = 1'b1;
+      data = in.other_data;
+      last = in.other_last;
+      source = in.other_source;
+    end else begin
+      valid = in.tp_valid;
+      data = in.tp_valid ? in.tp_data : '0;
+      last = 1'b0;
+      source = SRC_TEST_PORT;
+    end
+    idle = !valid && owner_idle(in);
+
+    // the TAP bridge was reset in mid-packet
+    if (in.tap_close && in_packet && port_source == SRC_TAP) begin
+      ring_packet = header_cycle;
+      bad_trailer(cycle, ERR_TAP_ABORT);
+      owner = OWNER_NONE;
+      return;
+    end
 
     if (discarding) begin
-      if (!valid) begin
-        discarding = 1'b0;
-      end else begin
+      if (discard_source == SRC_TEST_PORT) begin
+        if (!valid) begin
+          discarding = 1'b0;
+        end else begin
+          ring_packet = header_cycle;
+          ctx.note_end(header_cycle, cycle, ERR_NONE);
+        end
+      end else if (valid) begin
         ring_packet = header_cycle;
         ctx.note_end(header_cycle, cycle, ERR_NONE);
+        if (last) discarding = 1'b0;
+        release_count = 0;
+      end else if (idle) begin
+        // A port that stops sending while its words are discarded releases the ring after the
+        // release time, and the discard ends with the ownership.
+        release_count++;
+        if (release_count >= ctx.release_time || release_count >= 1 && ctx.release_time == 0) begin
+          owner = OWNER_NONE;
+          discarding = 1'b0;
+        end
       end
       return;
     end
 
     if (!in_packet) begin
       if (!valid) begin
-        if (owner != OWNER_NONE) begin
+        if (owner != OWNER_NONE && idle) begin
           release_count++;
           if (release_count >= ctx.release_time || release_count >= 1 && ctx.release_time == 0) begin
             owner = OWNER_NONE;
@@ -590,16 +814,22 @@ class enf_model_world;
         end
         return;
       end
-      owner = OWNER_TEST_PORT;
+      owner = owner_of_source(source);
+      port_source = source;
+      ring_source = source;
       release_count = 0;
       header_cycle = cycle;
       ring_packet = cycle;
       error = header_error(data, node_count);
+      if (error == ERR_NONE && source == SRC_AXIS && last && data[15:0] != '0) begin
+        error = ERR_EARLY_LAST;
+      end
       ctx.note_header(cycle, data, error);
       if (error != ERR_NONE) begin
         header = data;
         count_error(error, data, cycle);
-        discarding = 1'b1;
+        discarding = (source == SRC_TEST_PORT) || !last;
+        discard_source = source;
         return;
       end
       in_packet = 1'b1;
@@ -620,24 +850,28 @@ class enf_model_world;
 
     ring_packet = header_cycle;
     if (!valid) begin
+      if (!idle) return;
       idle_count++;
 
-      // The bad trailer takes the slot of the idle cycle that completes the limit, and the
-      // port's next word is a header because the port has been idle all along.
+      // The bad trailer takes the slot of the idle cycle that completes the limit. The test port
+      // has been idle all along, so its next word is a header, while the other ports discard the
+      // rest of the packet.
       if (ctx.stall_limit != 0 && idle_count == ctx.stall_limit) begin
-        count_error(ERR_STALL, header, cycle);
-        ctx.note_end(header_cycle, cycle, ERR_STALL);
-        in_packet = 1'b0;
-        release_count = 0;
-        ring_valid = 1'b1;
-        ring_kind = KIND_TRAILER;
-        ring_index = -2;
+        bad_trailer(cycle, ERR_STALL);
+        if (port_source != SRC_TEST_PORT) begin
+          discarding = 1'b1;
+          discard_source = port_source;
+        end
       end
       return;
     end
 
     idle_count = 0;
     if (remaining != 0) begin
+      if (port_source == SRC_AXIS && last) begin
+        bad_trailer(cycle, ERR_EARLY_LAST);
+        return;
+      end
       ring_data = data;
       if (payload_index == 0) page_select = data;
       if (payload_index < 3) first_words[payload_index] = data;
@@ -663,16 +897,18 @@ class enf_model_world;
     in_packet = 1'b0;
     release_count = 0;
     if (!ring_ok) count_error(ERR_CRC, header, cycle);
+    else if (port_source == SRC_AXIS && !last) count_error(ERR_NO_LAST, header, cycle);
+    if (port_source == SRC_AXIS && !last) begin
+      discarding = 1'b1;
+      discard_source = SRC_AXIS;
+    end
     ctx.note_end(header_cycle, cycle, ring_ok ? ERR_NONE : ERR_CRC);
-    if (ring_ok && header[31:28] == OP_CTRL && first_words[0][3:0] == CTRL_CLEAR_ERRORS) begin
-      header_errors = '0;
-      crc_errors = '0;
-      truncations = '0;
-      ownership_errors = '0;
-      framing_errors = '0;
-      last_code = '0;
-      last_header = '0;
-      ctx.log_setup($sformatf("clear %0d", cycle), cycle, "CTRL clear ingress errors", -1);
+    if (ring_ok && header[31:28] == OP_CTRL) begin
+      if (first_words[0][3:0] == CTRL_CLEAR_ERRORS && first_words[0][31:4] == '0) begin
+        clear_errors(cycle, "CTRL clear ingress errors");
+      end else if (ctx.fuse != null) begin
+        ctx.ctrl_command(cycle, first_words[0]);
+      end
     end
   endfunction
 
@@ -719,10 +955,12 @@ class enf_model_world;
       int available;
       bit powered_off;
       bit results_lost;
+      bit scan_taken;
       latch = cycle + k + 2;
       available = avail_at(k, latch, event_id);
       if (went_off(k, latch, powered_off)) begin
         if (node_packet[k] != NODE_IDLE) node_packet[k] = NODE_IGNORING;
+        enf_mem_hooks::went_off(this, k, powered_off);
         if (powered_off) reset_partition(k);
       end
       node_time[k] = latch;
@@ -735,7 +973,10 @@ class enf_model_world;
         node_packet[k] = NODE_IGNORING;
       end
 
-      enf_scan_hooks::node_word(this, k, latch, available == 1 && node_packet[k] == NODE_DELIVERED);
+      scan_taken = enf_mem_hooks::node_word(this, k, latch, available == 1 &&
+                                            node_packet[k] == NODE_DELIVERED);
+      enf_scan_hooks::node_word(this, k, latch, available == 1 && node_packet[k] == NODE_DELIVERED &&
+                                scan_taken);
 
       // a node that missed the header or left mid-packet stays bypassed until the trailer
       if (owns_word(k)) begin
@@ -752,7 +993,58 @@ class enf_model_world;
         if (available == 1 && node_packet[k] == NODE_DELIVERED && ring_ok) commit(k, latch, cycle);
         node_packet[k] = NODE_IDLE;
       end
+      irq_node(k, latch);
     end
+    irq.advance(cycle + 2, ctx.mem.bist_cap, ctx.fuse_open_until);
+  endfunction
+
+  // scheduler request of the session that an MBIST packet opened at this latch
+  function void irq_request(input int k, input longint latch);
+    enf_mem_node node = mem[k];
+    if (!node.session_open || node.session_empty || node.session_start != latch) return;
+    irq.request_session(k, latch + 2, node.lanes_requested, irq_session_cycles(k));
+  endfunction
+
+  // Shortest time from a grant to its release: the lanes start two cycles after the grant, the
+  // longest memory ends with its done pulse 8 cycles after its last operation, and the grant
+  // drops 3 cycles after the last done pulse.
+  function longint irq_session_cycles(input int k);
+    enf_mem_node node = mem[k];
+    enf_march_element_t march[$];
+    longint operations = 0;
+    longint longest = 0;
+    march_elements(node.setup, node.session_elements, march);
+    foreach (march[e]) operations += march[e].ops.size();
+    operations *= $countones(node.setup[7:4]);
+    foreach (node.outcome[i]) begin
+      enf_mem_desc_t desc = ctx.mem.array(k, node.outcome[i].memory).desc;
+      longint total = operations << desc.addr_bits;
+      if (total > longest) longest = total;
+    end
+    return 12 + longest;
+  endfunction
+
+  // node interrupt sources after the node's state changed, and the release of an ended session
+  function void irq_node(input int k, input longint latch);
+    enf_node_status_t status;
+    enf_node_status_t known;
+    logic [8:0] flags;
+    logic [8:0] flags_known;
+    mem[k].advance(latch);
+    if (irq.request[k] != 0 && (!mem[k].session_open || mem[k].session_empty)) begin
+      // a stop can come before the grant that the block gave, so the order is then open
+      if (irq.grant[k] == 0 && irq.request_cycle[k] + 1 < latch) irq.pointer_known = 1'b0;
+      irq.release_session(k);
+      irq.regrant(ctx.mem.bist_cap, ctx.fuse_open_until);
+    end
+    status = mem[k].status_bits() | scan[k].status_bits();
+    known = mem[k].status_care(latch) & scan[k].status_care(latch);
+    if (latch < ctx.fuse_open_until) known.unrepairable = 1'b0;
+    flags = {lost_at(k, latch), 1'b0, status.capture_overrun, status.stream_error, config_error[k],
+             status.scan_fail, status.unrepairable, status.mbist_fail, status.mbist_done};
+    flags_known = {2'b11, known.capture_overrun, known.stream_error, 1'b1, known.scan_fail,
+                   known.unrepairable, known.mbist_fail, known.mbist_done};
+    irq.sample(k, flags, flags_known, mem[k].error_count);
   endfunction
 
   function void commit(input int k, input longint latch, input longint cycle);
@@ -776,6 +1068,10 @@ class enf_model_world;
                       legal ? "legal" : "refused",
                       ring_header
                       ), k);
+      end
+      OP_MBIST, OP_REPAIR: begin
+        enf_mem_hooks::commit(this, k, latch);
+        if (ring_header[31:28] == OP_MBIST) irq_request(k, latch);
       end
       OP_STATUS: begin
         if (ring_header[27:26] == DEST_UNICAST && page_select[31]) begin
@@ -802,8 +1098,23 @@ class enf_model_world;
         egress_return = ring_data[19];
         egress_crc = 0;
         egress_exact = 1'b1;
+        egress_source = ring_source;
       end
-      if (egress_return) begin
+      if (egress_return && egress_source == SRC_AXIS) begin
+        enf_axis_expect_t word;
+        word.packet = ring_packet;
+        word.kind = ring_kind;
+        if (ring_kind == KIND_TRAILER) begin
+          word.data = ring_ok ? egress_crc : ~egress_crc;
+          word.care = egress_exact ? '1 : '0;
+        end else begin
+          word.data = ring_data;
+          word.care = ring_care;
+          if (ring_care != '1) egress_exact = 1'b0;
+          egress_crc = enf_dpi_crc32(egress_crc, ring_data);
+        end
+        axis_expected.push_back(word);
+      end else if (egress_return) begin
         entry.valid = 1'b1;
         if (ring_kind == KIND_TRAILER) begin
           // the crc over words that the model cannot fully know is checked by the monitor alone
@@ -821,11 +1132,10 @@ class enf_model_world;
   endfunction
 
   // returns 1 when the word is done, or 0 with a request to split the world
-  function bit step(input longint cycle, input bit valid, input logic [WordWidth-1:0] data,
-                    output enf_fork_t request);
+  function bit step(input longint cycle, input enf_model_input_t in, output enf_fork_t request);
     request.kind = FORK_NONE;
     if (stage == 0) begin
-      ingress(cycle, valid, data);
+      ingress(cycle, in);
       stage = 1;
     end
     if (node_fork(cycle, request)) return 1'b0;
@@ -847,6 +1157,9 @@ class enf_ref_model;
   longint base_cycle;
   bit input_valid[$];
   logic [WordWidth-1:0] input_data[$];
+  enf_model_input_t other_inputs[longint];
+  bit axis_offers[longint];
+  bit tap_closes[longint];
   longint next_cycle;
   bit in_reset;
   longint reset_cycle;
@@ -899,12 +1212,65 @@ class enf_ref_model;
     ctx.clear_events();
     ctx.power_init  = power_mask;
     ctx.enable_init = '1;
+    if (ctx.fuse != null) ctx.fuse.model = this;
     ctx.log_setup($sformatf("reset %0d", cycle), cycle, "core reset", -1);
     in_reset   = 1'b0;
     base_cycle = cycle + 6;
     next_cycle = base_cycle;
     input_valid.delete();
     input_data.delete();
+    other_inputs.delete();
+    axis_offers.delete();
+    tap_closes.delete();
+  endfunction
+
+  function enf_model_input_t no_input();
+    enf_model_input_t in;
+    in.tp_valid = 1'b0;
+    in.tp_data = '0;
+    in.other_valid = 1'b0;
+    in.other_data = '0;
+    in.other_last = 1'b0;
+    in.other_source = SRC_TEST_PORT;
+    in.axis_offered = 1'b0;
+    in.tap_close = 1'b0;
+    return in;
+  endfunction
+
+  // a word that the TAP bridge or the AXI4-Stream port transferred into the ingress at an edge
+  function void foreign_input(input longint cycle, input logic [WordWidth-1:0] data,
+                              input bit last, input enf_source_e source);
+    enf_model_input_t word;
+    if (in_reset || cycle < base_cycle) return;
+    word = no_input();
+    word.other_valid = 1'b1;
+    word.other_data = data;
+    word.other_last = last;
+    word.other_source = source;
+    other_inputs[cycle] = word;
+    if (input_end() <= cycle) input_cycle(cycle, 1'b0, '0);
+  endfunction
+
+  // axis_in_tvalid high at an edge, which keeps an owning AXI4-Stream port from being idle
+  function void axis_offer(input longint cycle);
+    axis_offers[cycle] = 1'b1;
+  endfunction
+
+  // the ingress closed a TAP bridge packet that the host did not end
+  function void tap_close(input longint cycle);
+    tap_closes[cycle] = 1'b1;
+    if (input_end() <= cycle) input_cycle(cycle, 1'b0, '0);
+  endfunction
+
+  // results_lost cleared through node register INFO
+  function void clear_lost(input int node, input longint edge_number);
+    foreach (worlds[i]) worlds[i].lost_clear[node] = edge_number;
+    ctx.log_setup($sformatf("clear_lost apb %0d %0d", edge_number, node), edge_number,
+                  "INFO results_lost cleared", node);
+  endfunction
+
+  function void clear_errors_at(input longint edge_number);
+    ctx.error_clears.push_back(edge_number);
   endfunction
 
   function void power_event(input longint cycle, input int node, input bit value);
@@ -961,14 +1327,20 @@ class enf_ref_model;
   function void process(input longint cycle);
     enf_model_world pending[$];
     enf_model_world done[$];
+    enf_model_input_t in;
     logic [WordWidth-1:0] data;
     bit valid;
-    valid   = input_at(cycle, data);
+    valid = input_at(cycle, data);
+    in = other_inputs.exists(cycle) ? other_inputs[cycle] : no_input();
+    in.tp_valid = valid;
+    in.tp_data = data;
+    in.axis_offered = axis_offers.exists(cycle);
+    in.tap_close = tap_closes.exists(cycle);
     pending = worlds;
     while (pending.size() != 0) begin
       enf_model_world world = pending.pop_front();
       enf_fork_t request;
-      if (world.step(cycle, valid, data, request)) begin
+      if (world.step(cycle, in, request)) begin
         done.push_back(world);
       end else begin
         enf_model_world other = world.clone();
@@ -1007,10 +1379,12 @@ class enf_ref_model;
   // every input whose output is due by this cycle
   function void advance_to(input longint output_cycle);
     if (in_reset) return;
+    if (next_cycle + longint'(latency()) > output_cycle) return;
     while (next_cycle + longint'(latency()) <= output_cycle) begin
       process(next_cycle);
       next_cycle++;
     end
+    if (ctx.fuse != null) ctx.fuse.refresh();
   endfunction
 
   function void drain();
@@ -1075,6 +1449,57 @@ class enf_ref_model;
       words.push_back(world.page_word(node, index, world.lost_at(node, next_cycle + node + 2)));
     end
     world.page_select = saved;
+  endfunction
+
+  // a session that the test has seen end, in every candidate outcome
+  function void mem_session_end(input int node);
+    irq_sync();
+    foreach (worlds[i]) begin
+      worlds[i].mem[node].end_session();
+      worlds[i].irq_node(node, next_cycle + node + 2);
+    end
+    ctx.session_closed();
+    if (ctx.fuse != null) ctx.fuse.refresh();
+  endfunction
+
+  // scheduler and interrupt sources brought up to the inputs processed so far
+  function void irq_sync();
+    foreach (worlds[i]) begin
+      worlds[i].irq.advance(next_cycle + 2, ctx.mem.bist_cap, ctx.fuse_open_until);
+      for (int k = 0; k < int'(node_count); k++) worlds[i].irq_node(k, next_cycle + k + 2);
+    end
+  endfunction
+
+  // node register IRQ_STATUS, with the bits whose source the model cannot know yet left open
+  function void node_irq(input int node, output logic [8:0] status, output logic [8:0] care);
+    irq_sync();
+    status = worlds[0].irq.node_status[node];
+    care = ~worlds[0].irq.node_open[node];
+  endfunction
+
+  function void node_irq_clear(input int node, input logic [8:0] mask);
+    irq_sync();
+    foreach (worlds[i]) worlds[i].irq.node_clear(node, mask);
+  endfunction
+
+  // block interrupt bit 4
+  function bit bist_idle();
+    irq_sync();
+    return worlds[0].irq.bist_idle;
+  endfunction
+
+  function void bist_idle_clear();
+    irq_sync();
+    foreach (worlds[i]) worlds[i].irq.bist_idle = 1'b0;
+  endfunction
+
+  function void bist_status(output logic [WordWidth-1:0] word, output logic [WordWidth-1:0] care);
+    irq_sync();
+    worlds[0].irq.bist_status(word, care);
+  endfunction
+
+  function enf_mem_node mem_node(input int node);
+    return worlds[0].mem[node];
   endfunction
 
   function void controller_page0(ref logic [WordWidth-1:0] words[$]);

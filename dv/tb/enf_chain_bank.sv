@@ -31,6 +31,7 @@ module enf_chain_bank
 
     if (has_tile_core(node, NODE_COUNT)) begin : g_tile
       enf_chain_core #(
+          .NODE_COUNT(NODE_COUNT),
           .NODE(node),
           .KIND(ChainTileCore)
       ) u_core (
@@ -42,6 +43,7 @@ module enf_chain_bank
       );
     end else if (has_part_core(node, NODE_COUNT)) begin : g_part
       enf_chain_core #(
+          .NODE_COUNT(NODE_COUNT),
           .NODE(node),
           .KIND(ChainPartCore)
       ) u_core (

@@ -2,8 +2,9 @@ module enf_chain_core
   import enf_pkg::*;
   import enf_chain_pkg::*;
 #(
-    parameter int unsigned NODE = 0,
-    parameter int          KIND = ChainTileCore
+    parameter int unsigned NODE_COUNT = 64,
+    parameter int unsigned NODE       = 0,
+    parameter int          KIND       = ChainTileCore
 ) (
     input  logic                  clk,
     input  logic [ChainCount-1:0] scan_si,
@@ -36,7 +37,7 @@ module enf_chain_core
     assign scan_so = {{(ChainCount - TileCoreChains) {1'b0}}, core_scan_out};
 
     // the net and value must match the fault line of the tile core's pattern file
-    if (NODE == FaultTileNode) begin : g_fault
+    if (NODE == fault_tile_node(NODE_COUNT)) begin : g_fault
       initial begin
         while (!tile_fault_enable) @(posedge clk);
         force u_core.sum_ab_4 = 1'b0;

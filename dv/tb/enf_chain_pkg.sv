@@ -9,13 +9,11 @@ package enf_chain_pkg;
   localparam int ChainPartCore = 2;
   localparam int DefaultChainLength = 16;
 
-  // gate-level cores sit on the first tiles and on the first two other partitions
-  localparam int TileCoreNodes = 8;
+  // chains of the test cores
   localparam int TileCoreChains = 4;
   localparam int PartCoreChains = 3;
 
   // stuck-at fault of one tile core, as the pattern file names it
-  localparam int FaultTileNode = 5;
   localparam string TileFaultNet = "sum_ab_4";
   localparam int TileFaultValue = 0;
 
@@ -24,12 +22,26 @@ package enf_chain_pkg;
   int chain_generation[MaxNodeCount];
   bit tile_fault_enable;
 
+  // Gate-level cores sit on the first tiles and on two other partitions, with buffer chains
+  // behind them. A full ring keeps its part cores outside the 48-tile example group.
+  function automatic int tile_core_count(input int node_count);
+    return (node_count >= 16) ? 8 : node_count / 2;
+  endfunction
+
   function automatic int first_part_core(input int node_count);
-    return (node_count > 48) ? 48 : node_count - 2;
+    return (node_count > 50) ? 48 : tile_core_count(node_count);
+  endfunction
+
+  function automatic int first_buffer_node(input int node_count);
+    return first_part_core(node_count) + 2;
+  endfunction
+
+  function automatic int fault_tile_node(input int node_count);
+    return (tile_core_count(node_count) > 5) ? 5 : tile_core_count(node_count) - 1;
   endfunction
 
   function automatic bit has_tile_core(input int node, input int node_count);
-    return node < TileCoreNodes && node < first_part_core(node_count);
+    return node < tile_core_count(node_count);
   endfunction
 
   function automatic bit has_part_core(input int node, input int node_count);

@@ -11,6 +11,20 @@ class enf_env;
   enf_tp_monitor    monitor;
   int               case_count;
 
+  // control ports and the fuse side
+  bit               enable_bira;
+  enf_apb_driver    apb;
+  enf_tap_driver    tap;
+  enf_axis_driver   axis_in;
+  enf_axis_monitor  axis_out;
+  enf_fuse_model    fuse;
+  bit               regs_present;
+  bit               axis_used;
+  bit               tap_reset_pending;
+  int unsigned      axis_checked;
+  int unsigned      tap_fed;
+  int               tap_remaining;
+
   function new(input virtual enf_tb_if vif, input int unsigned node_count, input bit enable_compare,
                input bit enable_axis, input int unsigned seed);
     this.vif = vif;
@@ -25,6 +39,150 @@ class enf_env;
     driver = new(vif, model, scoreboard);
     monitor = new(vif, scoreboard);
   endfunction
+
+  function void attach(input virtual enf_apb_if apb_vif, input virtual enf_tap_if tap_vif,
+                      input virtual enf_axis_if axis_vif, input bit enable_bira);
+    this.enable_bira = enable_bira;
+    apb = new(apb_vif, node_count);
+    tap = new(tap_vif);
+    axis_in = new(axis_vif);
+    axis_out = new(axis_vif);
+    fuse = new(node_count, enable_bira);
+    model.ctx.fuse = fuse;
+    driver.apb = apb;
+    apb.idle_bus();
+  endfunction
+
+  // AXI4-Stream words into the model at their transfer edges, and out of it in order
+  task axis_feed();
+    int unsigned taken = 0;
+    longint unsigned offered_upto = 0;
+    forever begin
+      @(negedge vif.clk);
+      #2;
+      while (taken < axis_in.transfers.size()) begin
+        enf_axis_transfer transfer = axis_in.transfers[taken];
+        model.foreign_input(longint'(transfer.edge_number), transfer.beat.data, transfer.beat.last,
+                            SRC_AXIS);
+        axis_used = 1'b1;
+        taken++;
+      end
+      foreach (axis_in.offered[edge_number]) begin
+        if (edge_number > offered_upto) model.axis_offer(longint'(edge_number));
+      end
+      axis_in.offered.delete();
+      offered_upto = cycle_count + 1;
+      while (axis_compare_next());
+    end
+  endtask
+
+  int unsigned axis_words_compared;
+  int unsigned axis_packet_index;
+
+  // compares the next AXI4-Stream output word with the model
+  function bit axis_compare_next();
+    enf_axis_packet packet;
+    enf_axis_expect_t entry;
+    enf_word_t seen;
+    if (axis_checked < axis_out.packets.size()) packet = axis_out.packets[axis_checked];
+    else packet = axis_out.current;
+    if (packet == null || axis_words_compared >= packet.words.size()) begin
+      if (packet != null && axis_checked < axis_out.packets.size()) begin
+        axis_checked++;
+        axis_words_compared = 0;
+        return 1'b1;
+      end
+      return 1'b0;
+    end
+    model.advance_to(longint'(cycle_count + 1));
+    seen = packet.words[axis_words_compared];
+    if (model.worlds.size() == 0 || model.worlds[0].axis_expected.size() == 0) begin
+      check(1'b0, $sformatf("axis out: word %h of packet %h was not expected", seen, packet.words[0]));
+    end else begin
+      entry = model.worlds[0].axis_expected[0];
+      check(((entry.data ^ seen) & entry.care) == '0, $sformatf(
+            "axis out: packet %h word %0d is %h, expected %h (care %h)",
+            packet.words[0],
+            axis_words_compared,
+            seen,
+            entry.data,
+            entry.care
+            ));
+      foreach (model.worlds[i]) begin
+        if (model.worlds[i].axis_expected.size() != 0) void'(model.worlds[i].axis_expected.pop_front());
+      end
+    end
+    axis_words_compared++;
+    return 1'b1;
+  endfunction
+
+  // TAP bridge words into the model, at the edge at which node 0 shows them less three
+  task tap_feed();
+    forever begin
+      @(negedge vif.clk);
+      #2;
+      while (head_tap_words.size() != 0) begin
+        enf_ring_word_t word = head_tap_words.pop_front();
+        longint unsigned seen_edge = head_tap_edges.pop_front();
+        longint transfer_edge = longint'(seen_edge) - 3;
+        if (word.kind == KIND_HEADER) begin
+          tap_remaining = int'(word.data[15:0]) + 2;
+        end
+        if (word.kind == KIND_TRAILER && tap_remaining > 1) begin
+          // the ingress closed the packet itself
+          if (tap_reset_pending) model.tap_close(transfer_edge);
+          tap.sent_data.delete();
+          tap.sent_last.delete();
+          tap_remaining = 0;
+          continue;
+        end
+        if (tap.sent_data.size() == 0) begin
+          check(1'b0, $sformatf("tap: ring word %h at node 0 that the host never sent", word));
+          continue;
+        end
+        model.foreign_input(transfer_edge, tap.sent_data.pop_front(), tap.sent_last.pop_front(),
+                            SRC_TAP);
+        tap_remaining--;
+        tap_fed++;
+      end
+    end
+  endtask
+
+  // NODE_ENABLE writes, with the edge from which each node applies its new enable
+  task write_node_enable(input logic [MaxNodeCount-1:0] enables);
+    logic [MaxNodeCount-1:0] old_value = driver.enable_written;
+    driver.enable_state = enables;
+    driver.enable_written = enables;
+    for (int unsigned half = 0; half < 2 && half * 32 < node_count; half++) begin
+      enf_apb_result result;
+      apb.transfer(1'b1, ApbAddrWidth'(half == 0 ? 16'h0030 : 16'h0034), enables[half*32+:32],
+                   result);
+      check(result.completed && !result.slverr, "apb: NODE_ENABLE write");
+      for (int unsigned node = half * 32; node < half * 32 + 32 && node < node_count; node++) begin
+        if (old_value[node] != enables[node]) begin
+          model.enable_event(longint'(result.complete_edge) + 1, int'(node), enables[node]);
+        end
+      end
+    end
+    vif.node_enable = enables;
+  endtask
+
+  // the register block answers when ID carries its marker
+  task probe_regs();
+    enf_apb_result result;
+    int unsigned saved = apb.timeout;
+    apb.timeout = 40;
+    apb.quiet = 1'b1;
+    apb.transfer(1'b0, 16'h0000, '0, result);
+    apb.timeout = saved;
+    apb.quiet = 1'b0;
+    regs_present = result.completed && result.rdata[31:16] == 16'h454E;
+    driver.use_apb = regs_present;
+    if (!regs_present) begin
+      note("register block absent: node enables are forced on the top's enable vector");
+      apb.idle_bus();
+    end
+  endtask
 
   // power-up sequence
   task start();
@@ -43,12 +201,20 @@ class enf_env;
     fork
       driver.run();
       monitor.run();
+      axis_in.run();
+      axis_out.run();
+      axis_feed();
+      tap_feed();
     join_none
-    repeat (4) @(negedge vif.clk);
+    // three tck periods with both resets low, because in simulation a reset net that starts low
+    // resets its flops only at a clock edge, and only the TAP driver moves tck
+    tap.idle(3);
     vif.trst_n = 1'b1;
+    repeat (4) @(negedge vif.clk);
     driver.push_reset(1'b0);
     driver.push_idle(20);
     driver.wait_idle();
+    probe_regs();
   endtask
 
   // core reset from the driver queue, so that the model sees the same edges
@@ -60,7 +226,9 @@ class enf_env;
 
   task tap_reset(input int unsigned low_cycles);
     @(negedge vif.clk);
+    tap_reset_pending = 1'b1;
     vif.trst_n = 1'b0;
+    tap.forget_state();
     repeat (low_cycles) @(negedge vif.clk);
     vif.trst_n = 1'b1;
   endtask

@@ -22,6 +22,8 @@ module enf_hop_monitor
                              ring_out_word.source);
     end
 
+    if (rst_n && node_id == '0) enf_tb_pkg::head_record(enf_tb_pkg::cycle_count + 1, ring_out_word);
+
     if (int'(node_id) == enf_tb_pkg::tail_node) begin
       enf_tb_pkg::tail_record(enf_tb_pkg::cycle_count + 1, rst_n ? ring_out_word : '0);
     end

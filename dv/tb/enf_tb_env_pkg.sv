@@ -6,6 +6,9 @@ package enf_tb_env_pkg;
   import enf_tb_pkg::*;
 
   `include "enf_tb_action.svh"
+  `include "enf_apb_driver.svh"
+  `include "enf_tap_driver.svh"
+  `include "enf_axis_driver.svh"
   `include "enf_tp_driver.svh"
   `include "enf_tp_monitor.svh"
   `include "enf_env.svh"
@@ -31,6 +34,22 @@ package enf_tb_env_pkg;
   `include "enf_test_scan_overrun.svh"
   `include "enf_test_scan_efficiency.svh"
   `include "enf_test_scan_nocompare.svh"
+  `include "enf_test_regs_base.svh"
+  `include "enf_test_regs.svh"
+  `include "enf_test_fuse.svh"
+  `include "enf_test_regs_irq.svh"
+  `include "enf_test_tap.svh"
+  `include "enf_test_mbist_base.svh"
+  `include "enf_test_mbist_repair.svh"
+  `include "enf_test_mbist_options.svh"
+  `include "enf_test_mbist_refusals.svh"
+  `include "enf_test_mbist_power.svh"
+  `include "enf_test_mbist_example.svh"
+  `include "enf_test_mbist_throughput.svh"
+  `include "enf_test_mbist_cap.svh"
+  `include "enf_test_mbist_bad_spare.svh"
+  `include "enf_test_repair_state.svh"
+  `include "enf_test_axis_throughput.svh"
   `include "enf_test_factory.svh"
 
 endpackage

@@ -83,6 +83,73 @@ package enf_tb_pkg;
     return words;
   endfunction
 
+
+  // efuse array, shared by the macro model and the tests
+  class enf_efuse_state;
+    enf_word_t       words         [FuseWords];
+    enf_word_t       stuck         [FuseWords];
+    int unsigned     latency_min;
+    int unsigned     latency_max;
+    int unsigned     pulse_setting;
+    int unsigned     reads;
+    int unsigned     pulses;
+    int unsigned     pulses_cut;
+    int unsigned     stuck_pulses;
+    int unsigned     violations;
+    longint unsigned first_read_edge;
+    longint unsigned last_read_edge;
+    bit              trace;
+    longint unsigned latency_state;
+
+    function new();
+      latency_state = 64'h2545_F491_4F6C_DD1D;
+      latency_min = 1;
+      latency_max = 12;
+      pulse_setting = 32'h0000_0F00;
+      trace = $test$plusargs("trace_fuse");
+      erase();
+    endfunction
+
+    function void erase();
+      foreach (words[i]) words[i] = '0;
+      foreach (stuck[i]) stuck[i] = '0;
+      reads = 0;
+      pulses = 0;
+      pulses_cut = 0;
+      stuck_pulses = 0;
+      violations = 0;
+    endfunction
+
+    function void preload(input int unsigned address, input enf_words_t image);
+      foreach (image[i]) if (address + i < FuseWords) words[address+i] = image[i];
+    endfunction
+
+    function void mark_stuck(input int unsigned address, input int unsigned bit_index);
+      stuck[address][bit_index] = 1'b1;
+    endfunction
+
+    // a setting of 0 acts as 1
+    function int unsigned pulse_cycles();
+      return (pulse_setting[15:0] == 0) ? 1 : int'(pulse_setting[15:0]);
+    endfunction
+
+    // own generator, so that the read latencies leave the stimulus sequence alone
+    function int unsigned draw_latency();
+      latency_state ^= latency_state << 13;
+      latency_state ^= latency_state >> 7;
+      latency_state ^= latency_state << 17;
+      if (latency_max <= latency_min) return latency_min;
+      return latency_min + int'(latency_state[40:20] % (latency_max - latency_min + 1));
+    endfunction
+
+    function void violation(input string what);
+      violations++;
+      check(1'b0, {"efuse: ", what});
+    endfunction
+  endclass
+
+  enf_efuse_state efuse = new();
+
   // per-hop records
   typedef struct {
     longint unsigned sample_edge;
@@ -121,6 +188,23 @@ package enf_tb_pkg;
     word = tail_words[4'(sample_edge)];
     return tail_edges[4'(sample_edge)] == sample_edge;
   endfunction
+
+  // TAP bridge words leaving node 0, from which the ingress transfer edge is known
+  enf_ring_word_t head_tap_words[$];
+  longint unsigned head_tap_edges[$];
+
+  function automatic void head_record(input longint unsigned sample_edge,
+                                      input enf_ring_word_t word);
+    if (word.valid && word.source == SRC_TAP) begin
+      head_tap_words.push_back(word);
+      head_tap_edges.push_back(sample_edge);
+    end
+  endfunction
+
+  // last edge that loaded a new value into any repair register output
+  longint unsigned repair_change_edge;
+  int unsigned repair_changes;
+  enf_repair_reg_t repair_outputs[MaxNodeCount][MemPerNode];
 
   function automatic void hop_violation(input string what);
     hop_violations++;

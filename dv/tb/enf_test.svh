@@ -9,7 +9,7 @@ virtual class enf_test;
 
   pure virtual task body();
 
-  task run();
+  virtual task run();
     note($sformatf("test %s starts", name));
     env.start();
     body();
@@ -24,6 +24,13 @@ virtual class enf_test;
     foreach (env.monitor.packets[i]) begin
       enf_out_packet   out = env.monitor.packets[i];
       longint unsigned sample_edge = out.header_edge - longint'(env.node_count + 4);
+      bit from_tap = 1'b0;
+      foreach (hop_records[0][j]) begin
+        if (hop_records[0][j].sample_edge == sample_edge + 3 && hop_records[0][j].source == SRC_TAP) begin
+          from_tap = 1'b1;
+        end
+      end
+      if (from_tap) continue;
       check(env.driver.sampled.exists(sample_edge
             ) && env.driver.sampled[sample_edge] == out.words[0], $sformatf(
             "returned header %h at edge %0d was not sampled on the test port at edge %0d",
@@ -32,7 +39,13 @@ virtual class enf_test;
             sample_edge
             ));
     end
-    check(!env.monitor.axis_seen, "AXI4-Stream output valid with test-port traffic only");
+    if (!env.axis_used) begin
+      check(!env.monitor.axis_seen, "AXI4-Stream output valid with test-port traffic only");
+    end else begin
+      int unsigned left = (env.model.worlds.size() != 0) ? env.model.worlds[0].axis_expected.size() : 0;
+      check(left == 0, $sformatf("axis out: %0d expected words never left the port", left));
+    end
+    check(env.apb.failures == 0, $sformatf("apb: %0d transfers did not complete", env.apb.failures));
     check(hop_words_checked > 0, "hop monitors checked no words");
     check(hop_violations == 0, $sformatf(
           "%0d forwarding violations at the hop monitors", hop_violations));

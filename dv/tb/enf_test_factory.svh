@@ -93,6 +93,89 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_scan_nocompare scan_return_only = new(env);
       return scan_return_only;
     end
+    "top_regs": begin
+      enf_test_regs regs = new(env);
+      return regs;
+    end
+    "top_regs_irq": begin
+      enf_test_regs_irq regs_irq = new(env);
+      return regs_irq;
+    end
+    "top_fuse_boot", "top_fuse_target4", "top_fuse_parity", "top_fuse_header", "top_fuse_runtime",
+        "top_fuse_queue", "top_fuse_reset", "top_fuse_burn", "top_fuse_retest", "top_fuse_stuck",
+        "top_fuse_soft", "top_fuse_session", "top_fuse_ctrl_queue", "top_fuse_cut": begin
+      enf_fuse_case_e kind;
+      enf_test_fuse fuse_test;
+      case (name)
+        "top_fuse_target4": kind = FUSE_TARGET4;
+        "top_fuse_parity": kind = FUSE_PARITY;
+        "top_fuse_header": kind = FUSE_HEADER;
+        "top_fuse_runtime": kind = FUSE_RUNTIME;
+        "top_fuse_queue": kind = FUSE_QUEUE;
+        "top_fuse_reset": kind = FUSE_RESET;
+        "top_fuse_burn": kind = FUSE_BURN;
+        "top_fuse_retest": kind = FUSE_RETEST;
+        "top_fuse_stuck": kind = FUSE_STUCK;
+        "top_fuse_soft": kind = FUSE_SOFT;
+        "top_fuse_session": kind = FUSE_SESSION;
+        "top_fuse_ctrl_queue": kind = FUSE_CTRL_QUEUE;
+        "top_fuse_cut": kind = FUSE_CUT;
+        default: kind = FUSE_BOOT;
+      endcase
+      fuse_test = enf_fuse_test_create(env, name, kind);
+      return fuse_test;
+    end
+    "top_tap_route", "top_tap_drop", "top_tap_trst", "top_axis_route", "top_axis_backpressure",
+        "top_ports_ownership", "top_ports_reset", "top_noaxis_ports": begin
+      enf_ports_case_e kind;
+      enf_test_ports ports_test;
+      case (name)
+        "top_tap_drop": kind = PORTS_TAP_DROP;
+        "top_tap_trst": kind = PORTS_TAP_TRST;
+        "top_axis_route": kind = PORTS_AXIS_ROUTE;
+        "top_axis_backpressure": kind = PORTS_AXIS_BACKPRESSURE;
+        "top_ports_ownership": kind = PORTS_OWNERSHIP;
+        "top_ports_reset": kind = PORTS_RESET;
+        "top_noaxis_ports": kind = PORTS_NOAXIS;
+        default: kind = PORTS_TAP_ROUTE;
+      endcase
+      ports_test = new(env, name, kind);
+      return ports_test;
+    end
+    "top_mbist_repair": begin
+      enf_test_mbist_repair mbist_repair = new(env);
+      return mbist_repair;
+    end
+    "top_mbist_options": begin
+      enf_test_mbist_options mbist_options = new(env);
+      return mbist_options;
+    end
+    "top_mbist_refusals": begin
+      enf_test_mbist_refusals mbist_refusals = new(env);
+      return mbist_refusals;
+    end
+    "top_mbist_power": begin
+      enf_test_mbist_power mbist_power = new(env);
+      return mbist_power;
+    end
+    "top_mbist_example": begin
+      enf_test_mbist_example mbist_example = new(env, name);
+      return mbist_example;
+    end
+    "top_mbist_cap", "top_mbist_cap_lowered": begin
+      enf_test_mbist_cap mbist_cap = new(env, name);
+      return mbist_cap;
+    end
+    "top_mbist_throughput": begin
+      enf_test_mbist_throughput mbist_throughput = new(env);
+      return mbist_throughput;
+    end
+    "top_mbist_bad_spare": begin enf_test_mbist_bad_spare bad_spare = new(env); return bad_spare; end
+    "top_repair_state": begin
+      enf_test_repair_state repair_state = new(env, name);
+      return repair_state;
+    end
+    "top_axis_throughput": begin enf_test_axis_throughput throughput = new(env); return throughput; end
     default: return null;
   endcase
 endfunction

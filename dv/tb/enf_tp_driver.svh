@@ -10,6 +10,9 @@ class enf_tp_driver;
   bit                                  trace;
   longint unsigned                     reset_release_edge;
   enf_word_t                           sampled[longint unsigned];
+  enf_apb_driver                       apb;
+  bit                                  use_apb;
+  logic             [MaxNodeCount-1:0] enable_written;
 
   function new(input virtual enf_tb_if vif, input enf_ref_model model,
                input enf_scoreboard scoreboard);
@@ -18,6 +21,7 @@ class enf_tp_driver;
     this.scoreboard = scoreboard;
     power_state = '1;
     enable_state = '1;
+    enable_written = '1;
     in_reset = 1'b1;
     trace = $test$plusargs("trace_tp");
   endfunction
@@ -142,6 +146,7 @@ class enf_tp_driver;
             end
             ACTION_POWER: begin
               changed[action.node] = 1'b1;
+              if (model.ctx.fuse != null) model.ctx.fuse.node_error_open = 1'b1;
               power_state[action.node] = action.value;
               vif.node_power_on = power_state;
               model.power_event(sample_edge, int'(action.node), action.value);
@@ -154,8 +159,14 @@ class enf_tp_driver;
               changed[action.node] = 1'b1;
               enable_state[action.node] = action.value;
               vif.node_enable = enable_state;
-              vif.node_enable_forced = 1'b1;
-              model.enable_event(sample_edge, int'(action.node), action.value);
+              if (use_apb) begin
+                fork
+                  write_enables(action.node / 32);
+                join_none
+              end else begin
+                vif.node_enable_forced = 1'b1;
+                model.enable_event(sample_edge, int'(action.node), action.value);
+              end
               if (trace)
                 $display(
                     "enable edge=%0d node=%0d value=%0b", sample_edge, action.node, action.value
@@ -171,6 +182,7 @@ class enf_tp_driver;
               in_reset = 1'b0;
               reset_release_edge = sample_edge;
               model.reset(sample_edge, power_state);
+              fuse_boot(sample_edge);
             end
             ACTION_CASE: begin
               scoreboard.begin_case(action.case_id, action.name);
@@ -180,6 +192,47 @@ class enf_tp_driver;
         end
       end
     end
+  endtask
+
+  // The load at reset walks the array as the macro holds it. Its status is left open until the
+  // load must have finished: one read of at most 13 cycles per word, and the control-ring tail.
+  function void fuse_boot(input longint unsigned release_edge);
+    enf_fuse_model fuse = model.ctx.fuse;
+    if (fuse == null) return;
+    if (!fuse.array_known) begin
+      fuse.array = efuse.words;
+      fuse.stuck = efuse.stuck;
+      fuse.array_known = 1'b1;
+    end
+    fuse.boot();
+    fuse.node_error_open = 1'b0;
+    for (int unsigned node = 0; node < model.node_count; node++) begin
+      if (!power_state[node]) fuse.node_error_open = 1'b1;
+    end
+    model.ctx.fuse_open_until = longint'(release_edge) + 13 * fuse.last_load_reads + 2 * model.node_count + 64;
+    if (use_apb) begin
+      enable_written = '1;
+      enable_state = '1;
+      vif.node_enable = '1;
+    end
+  endfunction
+
+  // NODE_ENABLE through APB: a write that completes at edge w reaches the node after edge w,
+  // which the model takes as a change sampled at edge w+1
+  task write_enables(input int unsigned half);
+    enf_apb_result result;
+    logic [WordWidth-1:0] value;
+    value = enable_state[half*32+:32];
+    apb.transfer(1'b1, ApbAddrWidth'(half == 0 ? 16'h0030 : 16'h0034), value, result, 0, 1'b1);
+    check(result.completed && !result.slverr, "apb: NODE_ENABLE write from the driver");
+    for (int unsigned i = 0; i < 32; i++) begin
+      int unsigned node = half * 32 + i;
+      if (enable_written[node] != value[i]) begin
+        model.enable_event(longint'(result.complete_edge) + 1, int'(node), value[i]);
+        if (trace) $display("enable edge=%0d node=%0d value=%0b (apb)", result.complete_edge + 1, node, value[i]);
+      end
+    end
+    enable_written[half*32+:32] = value;
   endtask
 
   task wait_idle();

@@ -12,34 +12,9 @@ module tb_top
   timeunit 1ps; timeprecision 1ps;
 
   localparam time ClockPeriod = 2604ps;
-  localparam time TckPeriod = 20000ps;
   localparam longint unsigned DefaultCycleLimit = 400000;
 
   logic                                                                  clk;
-  logic                                                                  tck;
-  logic                                                                  tms;
-  logic                                                                  tdi;
-  logic                                                                  tdo;
-  logic                                                                  tdo_en;
-
-  logic                                                                  axis_in_tvalid;
-  logic                                                                  axis_in_tready;
-  logic            [    WordWidth-1:0]                                   axis_in_tdata;
-  logic                                                                  axis_in_tlast;
-  logic                                                                  axis_out_tready;
-  logic            [    WordWidth-1:0]                                   axis_out_tdata;
-  logic                                                                  axis_out_tlast;
-
-  logic                                                                  apb_psel;
-  logic                                                                  apb_penable;
-  logic                                                                  apb_pwrite;
-  logic            [ ApbAddrWidth-1:0]                                   apb_paddr;
-  logic            [    WordWidth-1:0]                                   apb_pwdata;
-  logic            [              3:0]                                   apb_pstrb;
-  logic            [              2:0]                                   apb_pprot;
-  logic            [    WordWidth-1:0]                                   apb_prdata;
-  logic                                                                  apb_pready;
-  logic                                                                  apb_pslverr;
 
   logic            [   NODE_COUNT-1:0][ChainCount-1:0]                   scan_si;
   logic            [   NODE_COUNT-1:0][ChainCount-1:0]                   scan_so;
@@ -58,6 +33,13 @@ module tb_top
   logic            [    WordWidth-1:0]                                   fuse_read_data;
 
   enf_tb_if tb_if (.clk(clk));
+  enf_apb_if apb_if (.clk(clk));
+  enf_tap_if tap_if ();
+  enf_axis_if axis_if (.clk(clk));
+
+  assign apb_if.rst_n = tb_if.rst_n;
+  assign axis_if.rst_n = tb_if.rst_n;
+  assign tb_if.axis_out_tvalid = axis_if.out_tvalid;
 
   // clocks
   initial begin
@@ -65,31 +47,49 @@ module tb_top
     forever #(ClockPeriod / 2) clk = ~clk;
   end
 
-  initial begin
-    tck = 1'b0;
-    forever #(TckPeriod / 2) tck = ~tck;
-  end
-
   always @(posedge clk) cycle_count <= cycle_count + 1;
 
-  // idle inputs
-  assign tms = 1'b1;
-  assign tdi = 1'b0;
-  assign axis_in_tvalid = 1'b0;
-  assign axis_in_tdata = '0;
-  assign axis_in_tlast = 1'b0;
-  assign axis_out_tready = 1'b1;
-  assign apb_psel = 1'b0;
-  assign apb_penable = 1'b0;
-  assign apb_pwrite = 1'b0;
-  assign apb_paddr = '0;
-  assign apb_pwdata = '0;
-  assign apb_pstrb = '0;
-  assign apb_pprot = '0;
-  assign mem_rdata = '0;
-  assign mem_desc = '0;
-  assign fuse_read_valid = 1'b0;
-  assign fuse_read_data = '0;
+  enf_efuse_model u_efuse (
+      .clk            (clk),
+      .rst_n          (tb_if.rst_n),
+      .fuse_read_en   (fuse_read_en),
+      .fuse_program_en(fuse_program_en),
+      .fuse_addr      (fuse_addr),
+      .fuse_bit       (fuse_bit),
+      .fuse_read_valid(fuse_read_valid),
+      .fuse_read_data (fuse_read_data)
+  );
+
+  // repair outputs, for the load time measured at the ports
+  enf_repair_reg_t [NODE_COUNT-1:0][MemPerNode-1:0] previous_repair;
+
+  always @(negedge clk) begin
+    if (tb_if.rst_n && mem_repair != previous_repair) begin
+      repair_change_edge = cycle_count;
+      repair_changes++;
+    end
+    if (mem_repair != previous_repair) begin
+      for (int node = 0; node < NODE_COUNT; node++) begin
+        for (int memory = 0; memory < MemPerNode; memory++) begin
+          repair_outputs[node][memory] = mem_repair[node][memory];
+        end
+      end
+    end
+    previous_repair <= mem_repair;
+  end
+
+  // memories
+  enf_sram_bank #(
+      .NODE_COUNT(NODE_COUNT)
+  ) u_memories (
+      .clk       (clk),
+      .mem_req   (mem_req),
+      .mem_repair(mem_repair),
+      .mem_rdata (mem_rdata),
+      .mem_desc  (mem_desc)
+  );
+
+  initial enf_dv_pkg::mem_enable_bira = ENABLE_BIRA;
 
   enf_chain_bank #(
       .NODE_COUNT(NODE_COUNT)
@@ -109,34 +109,34 @@ module tb_top
   ) u_top (
       .clk            (clk),
       .rst_n          (tb_if.rst_n),
-      .tck            (tck),
+      .tck            (tap_if.tck),
       .trst_n         (tb_if.trst_n),
-      .tms            (tms),
-      .tdi            (tdi),
-      .tdo            (tdo),
-      .tdo_en         (tdo_en),
+      .tms            (tap_if.tms),
+      .tdi            (tap_if.tdi),
+      .tdo            (tap_if.tdo),
+      .tdo_en         (tap_if.tdo_en),
       .tp_in_valid    (tb_if.tp_in_valid),
       .tp_in_data     (tb_if.tp_in_data),
       .tp_out_valid   (tb_if.tp_out_valid),
       .tp_out_data    (tb_if.tp_out_data),
-      .axis_in_tvalid (axis_in_tvalid),
-      .axis_in_tready (axis_in_tready),
-      .axis_in_tdata  (axis_in_tdata),
-      .axis_in_tlast  (axis_in_tlast),
-      .axis_out_tvalid(tb_if.axis_out_tvalid),
-      .axis_out_tready(axis_out_tready),
-      .axis_out_tdata (axis_out_tdata),
-      .axis_out_tlast (axis_out_tlast),
-      .apb_psel       (apb_psel),
-      .apb_penable    (apb_penable),
-      .apb_pwrite     (apb_pwrite),
-      .apb_paddr      (apb_paddr),
-      .apb_pwdata     (apb_pwdata),
-      .apb_pstrb      (apb_pstrb),
-      .apb_pprot      (apb_pprot),
-      .apb_prdata     (apb_prdata),
-      .apb_pready     (apb_pready),
-      .apb_pslverr    (apb_pslverr),
+      .axis_in_tvalid (axis_if.in_tvalid),
+      .axis_in_tready (axis_if.in_tready),
+      .axis_in_tdata  (axis_if.in_tdata),
+      .axis_in_tlast  (axis_if.in_tlast),
+      .axis_out_tvalid(axis_if.out_tvalid),
+      .axis_out_tready(axis_if.out_tready),
+      .axis_out_tdata (axis_if.out_tdata),
+      .axis_out_tlast (axis_if.out_tlast),
+      .apb_psel       (apb_if.psel),
+      .apb_penable    (apb_if.penable),
+      .apb_pwrite     (apb_if.pwrite),
+      .apb_paddr      (apb_if.paddr),
+      .apb_pwdata     (apb_if.pwdata),
+      .apb_pstrb      (apb_if.pstrb),
+      .apb_pprot      (apb_if.pprot),
+      .apb_prdata     (apb_if.prdata),
+      .apb_pready     (apb_if.pready),
+      .apb_pslverr    (apb_if.pslverr),
       .irq            (tb_if.irq),
       .node_power_on  (tb_if.node_power_on[NODE_COUNT-1:0]),
       .scan_si        (scan_si),
@@ -155,8 +155,7 @@ module tb_top
       .fuse_read_data (fuse_read_data)
   );
 
-  // Node enables come from the register block, which is not built yet, so a test that disables
-  // a node overrides the top's enable vector.
+  // Without a register block a test that disables a node overrides the top's enable vector.
   initial begin
     wait (tb_if.node_enable_forced);
     force u_top.regs_node_enable = tb_if.node_enable[NODE_COUNT-1:0];
@@ -181,10 +180,12 @@ module tb_top
     tail_node = NODE_COUNT - 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_unicast";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("check_print_limit=%d", failure_print_limit));
     random_seed(seed);
     $display("test %s seed %0d nodes %0d compare %0b bira %0b axis %0b", test_name, seed,
              NODE_COUNT, ENABLE_COMPARE, ENABLE_BIRA, ENABLE_AXIS);
     env  = new(tb_if, NODE_COUNT, ENABLE_COMPARE, ENABLE_AXIS, seed);
+    env.attach(apb_if, tap_if, axis_if, ENABLE_BIRA);
     test = enf_test_factory(test_name, env);
     if (test == null) begin
       $display("TEST FAILED unknown test %s", test_name);

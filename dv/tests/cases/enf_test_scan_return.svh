@@ -6,8 +6,8 @@ class enf_test_scan_return extends enf_test_scan_base;
   task body();
     int first_index = 40;
     int pattern_count = 6;
-    int compare_nodes[$] = '{0, 2, 4, 5, 6, 7};
-    int read_nodes[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    int compare_nodes[$];
+    int read_nodes[$];
     enf_scan_slice tiles;
     enf_scan_slice first_return;
     enf_scan_slice second_return;
@@ -20,6 +20,10 @@ class enf_test_scan_return extends enf_test_scan_base;
     int none[$];
     enf_cfg_t bad;
 
+    tile_core_nodes(read_nodes);
+    foreach (read_nodes[i]) begin
+      if (read_nodes[i] != 1 && read_nodes[i] != 3) compare_nodes.push_back(read_nodes[i]);
+    end
     tiles = add_slice(
         "compare tiles",
         CHAIN_TILE_CORE,

@@ -10,14 +10,14 @@ class enf_test_scan_lost extends enf_test_scan_base;
     int power_k = 6;
     int power_node = 2;
     int tile_nodes[$];
-    int fault_node = enf_chain_pkg::FaultTileNode;
+    int fault_node = faulty_tile();
     enf_scan_slice tiles;
     enf_scan_slice all[$];
     logic [63:0] masks[$];
     enf_scan_fail_t fails[$];
     logic [WordWidth-1:0] expected_word;
 
-    for (int node = 0; node < enf_chain_pkg::TileCoreNodes; node++) tile_nodes.push_back(node);
+    tile_core_nodes(tile_nodes);
     tiles = add_slice("tiles", CHAIN_TILE_CORE, SCAN_COMPARE, 2, 2, enf_chain_pkg::TileCoreChains,
                       12, tile_nodes);
     tiles.place(0, 2, 4, 0);

@@ -10,7 +10,7 @@ class enf_test_scan_overrun extends enf_test_scan_base;
     enf_scan_slice all[$];
     logic [WordWidth-1:0] word;
 
-    for (int node = 0; node < enf_chain_pkg::TileCoreNodes; node++) tile_nodes.push_back(node);
+    tile_core_nodes(tile_nodes);
     tiles = add_slice("tiles", CHAIN_TILE_CORE, SCAN_COMPARE, 2, 2, enf_chain_pkg::TileCoreChains,
                       12, tile_nodes);
     tiles.place(0, 2, 4, 0);

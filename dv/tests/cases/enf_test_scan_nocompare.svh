@@ -7,7 +7,7 @@ class enf_test_scan_nocompare extends enf_test_scan_base;
   task body();
     int first_index = 800;
     int pattern_count = 5;
-    int first_part = enf_chain_pkg::first_part_core(env.node_count);
+    int first_part = first_part_core();
     int read_nodes[$];
     enf_scan_slice slices[$];
     enf_scan_slice refused;

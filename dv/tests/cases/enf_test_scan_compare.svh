@@ -4,7 +4,7 @@ class enf_test_scan_compare extends enf_test_scan_base;
   endfunction
 
   task body();
-    int first_part = enf_chain_pkg::first_part_core(env.node_count);
+    int first_part = first_part_core();
     int tile_nodes[$];
     int part_nodes[$];
     int buffer_nodes[$];
@@ -18,11 +18,11 @@ class enf_test_scan_compare extends enf_test_scan_base;
     logic [63:0] masks[$];
     enf_scan_fail_t expected[$];
     enf_scan_fail_t fails[$];
-    int fault_node = enf_chain_pkg::FaultTileNode;
+    int fault_node = faulty_tile();
 
-    for (int node = 0; node < enf_chain_pkg::TileCoreNodes; node++) tile_nodes.push_back(node);
+    tile_core_nodes(tile_nodes);
     part_nodes = '{first_part, first_part + 1};
-    buffer_nodes = '{first_part + 2};
+    buffer_nodes = '{first_buffer_node()};
 
     // tiles share a 2-bit slice, the other partitions use fields of their own
     tiles = add_slice("tiles", CHAIN_TILE_CORE, SCAN_COMPARE, 2, 2, enf_chain_pkg::TileCoreChains,

@@ -28,14 +28,14 @@ class enf_test_scan_reconfig extends enf_test_scan_base;
     int first_index = 200;
     int pattern_count = 6;
     int tile_nodes[$];
-    int fault_node = enf_chain_pkg::FaultTileNode;
+    int fault_node = faulty_tile();
     enf_scan_slice tiles;
     enf_scan_slice all[$];
     logic [63:0] masks[$];
     enf_scan_fail_t fails[$];
     enf_scan_fail_t expected[$];
 
-    for (int node = 0; node < enf_chain_pkg::TileCoreNodes; node++) tile_nodes.push_back(node);
+    tile_core_nodes(tile_nodes);
     tiles = add_slice("tiles", CHAIN_TILE_CORE, SCAN_COMPARE, 2, 2, enf_chain_pkg::TileCoreChains,
                       12, tile_nodes);
     tiles.capture_setup(2, 1, 1);

@@ -245,8 +245,28 @@ virtual class enf_test_scan_base extends enf_test;
     return slice;
   endfunction
 
+  // placement of the chain models on this ring
+  function void tile_core_nodes(ref int nodes[$]);
+    nodes.delete();
+    for (int node = 0; node < enf_chain_pkg::tile_core_count(env.node_count); node++) begin
+      nodes.push_back(node);
+    end
+  endfunction
+
+  function int first_part_core();
+    return enf_chain_pkg::first_part_core(env.node_count);
+  endfunction
+
+  function int first_buffer_node();
+    return enf_chain_pkg::first_buffer_node(env.node_count);
+  endfunction
+
+  function int faulty_tile();
+    return enf_chain_pkg::fault_tile_node(env.node_count);
+  endfunction
+
   function bit is_fault_node(input int node);
-    return enf_chain_pkg::tile_fault_enable && node == enf_chain_pkg::FaultTileNode;
+    return enf_chain_pkg::tile_fault_enable && node == faulty_tile();
   endfunction
 
   // every node of the slices gets its chain model and its configuration, one packet each

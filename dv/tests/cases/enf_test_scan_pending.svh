@@ -5,7 +5,7 @@ class enf_test_scan_pending extends enf_test_scan_base;
 
   task body();
     int first_index = 600;
-    int node = enf_chain_pkg::first_part_core(env.node_count) + 2;
+    int node = first_buffer_node();
     enf_scan_slice wide;
     enf_scan_slice all[$];
     enf_packet early;

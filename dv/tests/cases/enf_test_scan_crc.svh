@@ -11,11 +11,10 @@ class enf_test_scan_crc extends enf_test_scan_base;
   endfunction
 
   task body();
-    int first_part = enf_chain_pkg::first_part_core(env.node_count);
     int first_index = 320;
     int tile_nodes[$];
-    int buffer_node = first_part + 2;
-    int fault_node = enf_chain_pkg::FaultTileNode;
+    int buffer_node = first_buffer_node();
+    int fault_node = faulty_tile();
     enf_scan_slice tiles;
     enf_scan_slice wide;
     enf_scan_slice all[$];
@@ -28,7 +27,7 @@ class enf_test_scan_crc extends enf_test_scan_base;
     logic [63:0] ten_chains;
     int bad_index;
 
-    for (int node = 0; node < enf_chain_pkg::TileCoreNodes; node++) tile_nodes.push_back(node);
+    tile_core_nodes(tile_nodes);
     tiles = add_slice("tiles", CHAIN_TILE_CORE, SCAN_COMPARE, 2, 2, enf_chain_pkg::TileCoreChains,
                       12, tile_nodes);
     tiles.place(0, 2, 4, 0);

@@ -42,7 +42,7 @@ class enf_test_scan_segments extends enf_test_scan_base;
   task body();
     int first_index = 513;
     int tile_nodes[$];
-    int fault_node = enf_chain_pkg::FaultTileNode;
+    int fault_node = faulty_tile();
     enf_scan_slice tiles;
     enf_scan_slice all[$];
     logic [63:0] masks[$];
@@ -52,7 +52,7 @@ class enf_test_scan_segments extends enf_test_scan_base;
     int unobserved[$];
     logic [WordWidth-1:0] word;
 
-    for (int node = 0; node < enf_chain_pkg::TileCoreNodes; node++) tile_nodes.push_back(node);
+    tile_core_nodes(tile_nodes);
     tiles = add_slice("tiles", CHAIN_TILE_CORE, SCAN_COMPARE, 2, 2, enf_chain_pkg::TileCoreChains,
                       12, tile_nodes);
     tiles.place(0, 2, 4, 0);

@@ -32,7 +32,6 @@ class enf_test_bypass extends enf_test;
         disabled[disabled_nodes[i]] = 1'b1;
       end
     end
-    note("node enables are overridden on the top's enable vector, the register block being absent");
 
     env.begin_case("configuration before bypass");
     void'(env.send(env.cfg_packet(DEST_BROADCAST, 0, 1'b0, cfg), 0));

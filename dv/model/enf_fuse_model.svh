@@ -1,0 +1,696 @@
+typedef struct {
+  int unsigned       node;
+  int unsigned       memory;
+  logic [3:0]        mask;
+  logic [RowWidth-1:0] address[RepairSlots];
+} enf_fuse_record_t;
+
+typedef struct {
+  int unsigned         node;
+  int unsigned         memory;
+  int unsigned         slot;
+  logic [RowWidth-1:0] address;
+} enf_fuse_merge_t;
+
+typedef enum int {
+  FUSE_HEADER_END,
+  FUSE_HEADER_BLOCK,
+  FUSE_HEADER_CUT,
+  FUSE_HEADER_BAD
+} enf_fuse_header_e;
+
+// block and record coding of the fuse array
+class enf_fuse_codec;
+  static function int unsigned slot_width(input int unsigned slot);
+    return slot < SpareRows ? RowWidth : ColumnWidth;
+  endfunction
+
+  static function int unsigned record_bits(input logic [3:0] mask);
+    int unsigned bits = 16;
+    for (int unsigned slot = 0; slot < RepairSlots; slot++) begin
+      if (mask[slot]) bits += slot_width(slot);
+    end
+    return bits;
+  endfunction
+
+  static function logic [WordWidth-1:0] header_word(input int unsigned length, input bit done);
+    enf_fuse_block_header_t header;
+    header = '0;
+    header.length = FuseAddrWidth'(length);
+    header.length_n = ~FuseAddrWidth'(length);
+    header.done = done;
+    return header;
+  endfunction
+
+  static function void put_bits(ref bit stream[$], input logic [31:0] value,
+                                input int unsigned width);
+    for (int unsigned i = 0; i < width; i++) stream.push_back(value[i]);
+  endfunction
+
+  // one record, parity last, optionally with the parity inverted
+  static function void put_record(ref bit stream[$], input enf_fuse_record_t record,
+                                  input bit bad_parity = 1'b0);
+    bit ones;
+    int unsigned start = stream.size();
+    put_bits(stream, 32'(record.mask), RepairSlots);
+    put_bits(stream, {record.node[5:0], record.memory[4:0]}, FuseMemNumWidth);
+    for (int unsigned slot = 0; slot < RepairSlots; slot++) begin
+      if (record.mask[slot]) put_bits(stream, 32'(record.address[slot]), slot_width(slot));
+    end
+    ones = 1'b0;
+    for (int unsigned i = start; i < stream.size(); i++) ones ^= stream[i];
+    stream.push_back(ones ^ bad_parity);
+  endfunction
+
+  static function void pack(input bit stream[$], ref logic [WordWidth-1:0] words[$]);
+    int unsigned count = (stream.size() + WordWidth - 1) / WordWidth;
+    words.delete();
+    for (int unsigned i = 0; i < count; i++) words.push_back('0);
+    foreach (stream[b]) words[b/WordWidth][b%WordWidth] = stream[b];
+  endfunction
+
+  // header word and record words of one block
+  static function void encode_block(input enf_fuse_record_t records[$], input bit done,
+                                    ref logic [WordWidth-1:0] block[$],
+                                    input int bad_parity_record = -1);
+    bit stream[$];
+    logic [WordWidth-1:0] words[$];
+    foreach (records[i]) put_record(stream, records[i], i == bad_parity_record);
+    pack(stream, words);
+    block.delete();
+    block.push_back(header_word(words.size(), done));
+    foreach (words[i]) block.push_back(words[i]);
+  endfunction
+
+  // kind of a header word at an address, and the words that a walk steps over
+  static function enf_fuse_header_e header_kind(input int unsigned address,
+                                                input logic [WordWidth-1:0] word);
+    enf_fuse_block_header_t header = word;
+    if (word == '0) return FUSE_HEADER_END;
+    if (header.length_n == ~header.length && header.reserved == '0 &&
+        address + header.length < FuseWords) begin
+      return FUSE_HEADER_BLOCK;
+    end
+    if (header.length_n != ~header.length && word[31:16] == '0) return FUSE_HEADER_CUT;
+    return FUSE_HEADER_BAD;
+  endfunction
+
+  static function int unsigned header_step(input enf_fuse_header_e kind,
+                                           input logic [WordWidth-1:0] word);
+    enf_fuse_block_header_t header = word;
+    case (kind)
+      FUSE_HEADER_BLOCK: return 1 + header.length;
+      FUSE_HEADER_CUT: return 1;
+      default: return 0;
+    endcase
+  endfunction
+endclass
+
+// outcome of a walk of the array, as the loader must see it
+class enf_fuse_walk;
+  enf_fuse_merge_t merges[$];
+  enf_fuse_merge_t doubtful[$];
+  int unsigned     end_word;
+  bit              load_error;
+  bit              header_error;
+  int unsigned     words_read;
+  int unsigned     blocks;
+  int unsigned     cut_headers;
+
+  // A record whose parity fails is not merged, but its slots may already have gone out while its
+  // bits arrived, so they are kept as doubtful rather than predicted either way.
+  function void run(input logic [WordWidth-1:0] words[FuseWords], input int unsigned node_count);
+    int unsigned address = 0;
+    bit merging = 1'b1;
+    merges.delete();
+    doubtful.delete();
+    load_error = 1'b0;
+    header_error = 1'b0;
+    words_read = 0;
+    blocks = 0;
+    cut_headers = 0;
+    end_word = FuseWords;
+    while (address < FuseWords) begin
+      enf_fuse_block_header_t header = words[address];
+      enf_fuse_header_e kind = enf_fuse_codec::header_kind(address, words[address]);
+      words_read++;
+      if (kind == FUSE_HEADER_END) begin
+        end_word = address;
+        return;
+      end
+      if (kind == FUSE_HEADER_BAD) begin
+        header_error = 1'b1;
+        end_word = address;
+        return;
+      end
+      if (kind == FUSE_HEADER_CUT) begin
+        cut_headers++;
+        address++;
+        continue;
+      end
+      blocks++;
+      if (header.done && merging) begin
+        bit stream[$];
+        int unsigned position = 0;
+        for (int unsigned i = 1; i <= header.length && address + i < FuseWords; i++) begin
+          words_read++;
+          for (int unsigned b = 0; b < WordWidth; b++) stream.push_back(words[address+i][b]);
+        end
+        while (merging && stream.size() >= position + 16) begin
+          logic [3:0] mask;
+          logic [FuseMemNumWidth-1:0] memory;
+          bit ones;
+          enf_fuse_merge_t slots[$];
+          int unsigned start = position;
+          for (int unsigned i = 0; i < RepairSlots; i++) mask[i] = stream[position+i];
+          position += RepairSlots;
+          if (mask == '0) break;
+          for (int unsigned i = 0; i < FuseMemNumWidth; i++) memory[i] = stream[position+i];
+          position += FuseMemNumWidth;
+          if (stream.size() < start + enf_fuse_codec::record_bits(mask)) break;
+          for (int unsigned slot = 0; slot < RepairSlots; slot++) begin
+            if (mask[slot]) begin
+              enf_fuse_merge_t merge;
+              merge.node = memory[10:5];
+              merge.memory = memory[4:0];
+              merge.slot = slot;
+              merge.address = '0;
+              for (int unsigned i = 0; i < enf_fuse_codec::slot_width(slot); i++) begin
+                merge.address[i] = stream[position+i];
+              end
+              position += enf_fuse_codec::slot_width(slot);
+              if (merge.node < node_count) slots.push_back(merge);
+            end
+          end
+          ones = 1'b0;
+          for (int unsigned i = start; i <= position; i++) ones ^= stream[i];
+          position++;
+          if (ones) begin
+            load_error = 1'b1;
+            merging = 1'b0;
+            foreach (slots[i]) doubtful.push_back(slots[i]);
+          end else begin
+            foreach (slots[i]) merges.push_back(slots[i]);
+          end
+        end
+      end
+      address += 1 + header.length;
+    end
+  endfunction
+endclass
+
+typedef class enf_ref_model;
+
+// Fuse status, command queue and array. The repair registers, fused bits, unrepairable flags and
+// result stores belong to the memory model of each candidate world, and every command here
+// writes them there.
+class enf_fuse_model;
+  int unsigned     node_count;
+  bit              enable_bira;
+  enf_ref_model    model;
+
+  // unrepairable flags of the first candidate world, refreshed after every change
+  logic [MemPerNode-1:0] unrepairable [MaxNodeCount];
+  bit              powered      [MaxNodeCount];
+
+  // fuse status fields
+  int unsigned     end_word;
+  bit              load_done;
+  bit              load_error;
+  bit              header_error;
+  bit              burn_done;
+  bit              burn_error;
+  bit              no_space;
+  bit              bira_absent;
+  bit              node_error;
+  int unsigned     command;
+  bit              command_known;
+  logic [15:0]     overflows;
+  logic [15:0]     undefined;
+  logic [WordWidth-1:0] analyze[3];
+  int unsigned     last_load_reads;
+  int unsigned     last_load_merges;
+  int unsigned     blocks_burned;
+  bit              node_error_open;
+  bit              node_error_unsure;
+  enf_fuse_record_t last_burned[$];
+
+  // command queue, with the sessions whose grant the waiting commands wait out
+  localparam int unsigned QueueDepth = 4;
+  int unsigned     waiting[$];
+  logic [MaxNodeCount-1:0] ahead;
+  longint          ahead_start[MaxNodeCount];
+  int unsigned     done_events;
+  int unsigned     error_events;
+  logic [MaxNodeCount-1:0] refused;
+
+  // the array as the model expects the macro to hold it
+  logic [WordWidth-1:0] array[FuseWords];
+  logic [WordWidth-1:0] stuck[FuseWords];
+  bit              array_known;
+
+  function new(input int unsigned node_count, input bit enable_bira);
+    this.node_count = node_count;
+    this.enable_bira = enable_bira;
+    foreach (powered[k]) powered[k] = 1'b1;
+    foreach (unrepairable[k]) unrepairable[k] = '0;
+    core_reset();
+  endfunction
+
+  function void core_reset();
+    end_word = 0;
+    load_done = 1'b0;
+    load_error = 1'b0;
+    header_error = 1'b0;
+    burn_done = 1'b0;
+    burn_error = 1'b0;
+    no_space = 1'b0;
+    // a build without the bira shows bira_absent from reset on
+    bira_absent = !enable_bira;
+    node_error = 1'b0;
+    node_error_unsure = 1'b0;
+    command = 0;
+    command_known = 1'b0;
+    overflows = '0;
+    undefined = '0;
+    analyze = '{default: '0};
+    waiting.delete();
+    ahead = '0;
+    refused = '0;
+  endfunction
+
+  // node state of the first candidate world, which analyze reads
+  function enf_mem_node state(input int unsigned node);
+    if (model == null || model.worlds.size() == 0) return null;
+    return model.worlds[0].mem[node];
+  endfunction
+
+  function void refresh();
+    for (int unsigned k = 0; k < node_count; k++) begin
+      enf_mem_node node = state(k);
+      unrepairable[k] = node == null ? '0 : node.flags();
+    end
+  endfunction
+
+  function void power(input int unsigned node, input bit on);
+    powered[node] = on;
+  endfunction
+
+  function logic [WordWidth-1:0] status(input int unsigned queue_level = 0, input bit busy = 1'b0);
+    logic [WordWidth-1:0] word = '0;
+    word[8:0] = 9'(end_word);
+    word[9] = load_done;
+    word[10] = load_error;
+    word[11] = header_error;
+    word[12] = busy;
+    word[13] = burn_done;
+    word[14] = burn_error;
+    word[15] = no_space;
+    word[16] = bira_absent;
+    word[17] = node_error;
+    word[20:18] = 3'(queue_level);
+    word[24:21] = 4'(command);
+    return word;
+  endfunction
+
+  // Bits that the specification leaves open: the command code after the load at reset, and the
+  // end and load_done of a load that stopped on a header.
+  function logic [WordWidth-1:0] status_care();
+    logic [WordWidth-1:0] care = '1;
+    if (!command_known) care[24:21] = '0;
+    if (node_error_open || node_error_unsure) care[17] = 1'b0;
+    if (header_error) begin
+      care[8:0] = '0;
+      care[9] = 1'b0;
+      care[15:13] = '0;
+    end
+    return care;
+  endfunction
+
+  // repair-slot merges with the fused bit, in every candidate world
+  function void apply_walk(input enf_fuse_walk walk);
+    if (model == null) return;
+    foreach (model.worlds[w]) begin
+      foreach (walk.merges[i]) begin
+        enf_fuse_merge_t merge = walk.merges[i];
+        model.worlds[w].mem[merge.node].fuse_merge(merge.memory, merge.slot, merge.address);
+      end
+      foreach (walk.doubtful[i]) begin
+        enf_fuse_merge_t merge = walk.doubtful[i];
+        model.worlds[w].mem[merge.node].unsure[merge.memory][merge.slot] = 1'b1;
+      end
+    end
+  endfunction
+
+  // the load at reset
+  function void boot();
+    core_reset();
+    load(array, 1'b0);
+  endfunction
+
+  // a run-time load clears the fused slots of every node first
+  function void load(input logic [WordWidth-1:0] words[FuseWords], input bit run_time);
+    enf_fuse_walk walk = new();
+    if (run_time) begin
+      for (int unsigned k = 0; k < node_count; k++) clear_fused(k);
+    end
+    walk.run(words, node_count);
+    apply_walk(walk);
+    end_word = walk.end_word;
+    load_done = !walk.header_error;
+    load_error = walk.load_error;
+    header_error = walk.header_error;
+    last_load_reads = walk.words_read;
+    last_load_merges = walk.merges.size();
+    refresh();
+  endfunction
+
+  // the record of a memory that needs repair: pending slots, else enabled slots not yet fused
+  function bit needs_repair(input int unsigned node, input int unsigned memory,
+                            output enf_fuse_record_t record);
+    enf_mem_node state = this.state(node);
+    record.node = node;
+    record.memory = memory;
+    record.mask = '0;
+    foreach (record.address[s]) record.address[s] = '0;
+    if (state == null || state.flags()[memory]) return 1'b0;
+    for (int unsigned s = 0; s < RepairSlots; s++) begin
+      if (mem_enable_bira && state.store_slot(memory, s)) begin
+        record.mask[s] = 1'b1;
+        record.address[s] = RowWidth'(state.store_address(memory, s));
+      end else if (state.slot_enabled(memory, s) && !state.fused[memory][s]) begin
+        record.mask[s] = 1'b1;
+        record.address[s] = RowWidth'(state.slot_address(memory, s));
+      end
+    end
+    return record.mask != '0;
+  endfunction
+
+  function void run_analyze(ref enf_fuse_record_t records[$]);
+    int unsigned need = 0;
+    int unsigned broken = 0;
+    int unsigned skipped = 0;
+    int unsigned bits = 0;
+    int unsigned words;
+    records.delete();
+    for (int unsigned k = 0; k < node_count; k++) begin
+      enf_mem_node state = this.state(k);
+      if (!powered[k]) begin
+        skipped++;
+        node_error = 1'b1;
+        continue;
+      end
+      for (int unsigned m = 0; m < MemPerNode; m++) begin
+        enf_fuse_record_t record;
+        if (state != null && state.flags()[m]) broken++;
+        if (needs_repair(k, m, record)) begin
+          records.push_back(record);
+          need++;
+          bits += enf_fuse_codec::record_bits(record.mask);
+        end
+      end
+    end
+    words = (bits == 0) ? 0 : 1 + (bits + WordWidth - 1) / WordWidth;
+    analyze[0] = '0;
+    analyze[0][11:0] = 12'(need);
+    analyze[0][23:12] = 12'(broken);
+    analyze[0][30:24] = 7'(skipped);
+    analyze[1] = 32'(bits);
+    analyze[2] = '0;
+    analyze[2][8:0] = 9'(words > 511 ? 511 : words);
+    analyze[2][24:16] = 9'(FuseWords - end_word);
+  endfunction
+
+  // Burn as the array must end up: header without done, record words in order, each read back,
+  // then the done bit. A stuck bit stops the burn at the word that holds it.
+  function void run_burn(ref logic [WordWidth-1:0] words[FuseWords],
+                         input logic [WordWidth-1:0] stuck[FuseWords],
+                         ref enf_fuse_record_t records[$]);
+    logic [WordWidth-1:0] block[$];
+    int unsigned base = end_word;
+    bit failed = 1'b0;
+    run_analyze(records);
+    last_burned.delete();
+    if (records.size() == 0) begin
+      burn_done = 1'b1;
+      return;
+    end
+    if (header_error) return;
+    enf_fuse_codec::encode_block(records, 1'b0, block);
+    if (base + block.size() > FuseWords) begin
+      no_space = 1'b1;
+      return;
+    end
+    foreach (block[i]) begin
+      logic [WordWidth-1:0] blown = words[base+i] | (block[i] & ~stuck[base+i]);
+      words[base+i] = blown;
+      if (blown != block[i]) begin
+        failed = 1'b1;
+        break;
+      end
+    end
+    if (!failed) begin
+      logic [WordWidth-1:0] intended = block[0] | 32'h8000_0000;
+      words[base] = words[base] | (intended & ~stuck[base]);
+      if (words[base] != intended) failed = 1'b1;
+    end
+    end_word = walk_burned(words, base);
+    blocks_burned++;
+    if (failed) begin
+      burn_error = 1'b1;
+      return;
+    end
+    burn_done = 1'b1;
+    last_burned = records;
+
+    // read back through the load path: each record's merges, then its STORE_REMOVE
+    foreach (records[i]) begin
+      if (model == null) break;
+      foreach (model.worlds[w]) begin
+        enf_mem_node node = model.worlds[w].mem[records[i].node];
+        for (int unsigned s = 0; s < RepairSlots; s++) begin
+          if (records[i].mask[s]) node.fuse_merge(records[i].memory, s, records[i].address[s]);
+        end
+        node.store_remove(records[i].memory, records[i].mask);
+      end
+    end
+  endfunction
+
+  // the walk over the new block's header after the programming
+  function int unsigned walk_burned(input logic [WordWidth-1:0] words[FuseWords],
+                                    input int unsigned base);
+    enf_fuse_header_e kind = enf_fuse_codec::header_kind(base, words[base]);
+    if (kind == FUSE_HEADER_BAD) header_error = 1'b1;
+    return base + enf_fuse_codec::header_step(kind, words[base]);
+  endfunction
+
+  // command 4, REPAIR action 1 broadcast to every node
+  function void soft_repair_all();
+    if (model == null) return;
+    foreach (model.worlds[w]) begin
+      for (int unsigned k = 0; k < node_count; k++) begin
+        if (!powered[k]) continue;
+        // whether a refused action answers the broadcast with an error is left open
+        if (!model.worlds[w].mem[k].soft_repair_request()) node_error_unsure = 1'b1;
+      end
+    end
+  endfunction
+
+  // REPAIR action 2 of one node
+  function void clear_bira(input int unsigned node);
+    if (model == null) return;
+    foreach (model.worlds[w]) model.worlds[w].mem[node].clear_bira();
+    refresh();
+  endfunction
+
+  // node register REPAIR_CLEAR
+  function void clear_fused(input int unsigned node);
+    if (model == null) return;
+    foreach (model.worlds[w]) model.worlds[w].mem[node].clear_fused();
+  endfunction
+
+  // the whole command, once it has run, in queue order
+  function void run_command(input int unsigned code);
+    enf_fuse_record_t records[$];
+    command = code;
+    command_known = 1'b1;
+    node_error = 1'b0;
+    node_error_unsure = 1'b0;
+    case (code)
+      CTRL_REPAIR_ANALYZE, CTRL_REPAIR_BURN, CTRL_LOAD_BIRA: begin
+        if (!enable_bira) begin
+          bira_absent = 1'b1;
+          return;
+        end
+      end
+      default: ;
+    endcase
+    case (code)
+      CTRL_REPAIR_ANALYZE: run_analyze(records);
+      CTRL_REPAIR_BURN: begin
+        burn_done = 1'b0;
+        burn_error = 1'b0;
+        no_space = 1'b0;
+        run_burn(array, stuck, records);
+      end
+      CTRL_LOAD_FUSE: load(array, 1'b1);
+      CTRL_LOAD_BIRA: soft_repair_all();
+      default: ;
+    endcase
+    restart_waiting();
+    refresh();
+  endfunction
+
+  function bit failed();
+    return load_error || header_error || burn_error || no_space || bira_absent || node_error;
+  endfunction
+
+  // sessions with memories that hold their grant or still wait for it
+  function logic [MaxNodeCount-1:0] open_sessions();
+    logic [MaxNodeCount-1:0] nodes = '0;
+    for (int unsigned k = 0; k < node_count; k++) begin
+      enf_mem_node node = state(k);
+      if (node != null && node.session_open && !node.session_empty) nodes[k] = 1'b1;
+    end
+    return nodes;
+  endfunction
+
+  function void undefined_command();
+    if (undefined != '1) undefined++;
+    error_events++;
+  endfunction
+
+  // A repair command that finds the queue empty waits for the sessions open at that moment. The
+  // scheduler grants no session while a command waits, so later sessions queue behind it. The
+  // model assumes that every open session then holds its grant, which holds while the sessions
+  // stay within the chip-wide cap.
+  function bit enqueue(input int unsigned code);
+    if (waiting.size() == QueueDepth) begin
+      if (overflows != '1) overflows++;
+      error_events++;
+      return 1'b0;
+    end
+    if (waiting.size() == 0) begin
+      ahead = open_sessions();
+      for (int unsigned k = 0; k < node_count; k++) begin
+        enf_mem_node node = state(k);
+        ahead_start[k] = ahead[k] ? node.session_start : -1;
+      end
+    end
+    waiting.push_back(code);
+    void'(start_ready());
+    return 1'b1;
+  endfunction
+
+  // The waiting commands start once every session ahead of them has ended. A command's run time
+  // is not modelled, so they run one after another at once.
+  function bit start_ready();
+    if (waiting.size() == 0) return 1'b0;
+    for (int unsigned k = 0; k < node_count; k++) begin
+      enf_mem_node node = state(k);
+      if (ahead[k] && node != null && node.session_open && node.session_start == ahead_start[k]) begin
+        return 1'b0;
+      end
+    end
+    ahead = '0;
+    while (waiting.size() != 0) run_queued(waiting.pop_front());
+    return 1'b1;
+  endfunction
+
+  // one command from the queue, with its interrupt events and the nodes that refused it
+  function void run_queued(input int unsigned code);
+    int unsigned errors[MaxNodeCount];
+    for (int unsigned k = 0; k < node_count; k++) begin
+      enf_mem_node node = state(k);
+      errors[k] = node == null ? 0 : node.error_count;
+    end
+    run_command(code);
+    done_events++;
+    if (failed()) error_events++;
+    for (int unsigned k = 0; k < node_count; k++) begin
+      enf_mem_node node = state(k);
+      if (node != null && node.error_count != errors[k]) refused[k] = 1'b1;
+    end
+  endfunction
+
+  // A core reset cut the burn of this block short. The array must then hold a prefix of the
+  // burn's programming order: whole words, part of one word and nothing behind it, with the done
+  // bit only on a complete block. A legal array becomes the model's own.
+  function bit take_cut_burn(input logic [WordWidth-1:0] observed[FuseWords],
+                             input logic [WordWidth-1:0] block[$], output string why);
+    int unsigned base = end_word;
+    bit partial = 1'b0;
+    why = "";
+    for (int unsigned i = 0; i < FuseWords; i++) begin
+      logic [WordWidth-1:0] intended;
+      logic [WordWidth-1:0] allowed;
+      if (i < base || i >= base + block.size()) begin
+        if (observed[i] != array[i]) begin
+          why = $sformatf("word %0d outside the block is %08h, expected %08h", i, observed[i],
+                          array[i]);
+          return 1'b0;
+        end
+        continue;
+      end
+      intended = block[i-base];
+      allowed = (i == base) ? intended | 32'h8000_0000 : intended;
+      if ((observed[i] & ~allowed) != '0) begin
+        why = $sformatf("word %0d of the block is %08h, the burn blows only %08h", i, observed[i],
+                        allowed);
+        return 1'b0;
+      end
+      if (partial && observed[i] != '0) begin
+        why = $sformatf("word %0d is %08h behind a word that was not finished", i, observed[i]);
+        return 1'b0;
+      end
+      if ((i == base ? observed[i] & 32'h7FFF_FFFF : observed[i]) != intended) partial = 1'b1;
+    end
+    if (partial && observed[base][31]) begin
+      why = $sformatf("done bit of word %0d blown on a block that was not finished", base);
+      return 1'b0;
+    end
+    array = observed;
+    return 1'b1;
+  endfunction
+
+  // sessions still open when a command has run were waiting for their grant
+  function void restart_waiting();
+    if (model == null) return;
+    foreach (model.worlds[w]) begin
+      foreach (model.worlds[w].mem[k]) model.worlds[w].mem[k].restart_session(model.ctx.mem);
+    end
+  endfunction
+
+  // repair register as driven on mem_repair
+  function enf_repair_reg_t repair_reg(input int unsigned node, input int unsigned memory);
+    enf_mem_node state = this.state(node);
+    return state == null ? '0 : state.repair[memory];
+  endfunction
+
+  function bit slot_doubtful(input int unsigned node, input int unsigned memory);
+    enf_mem_node state = this.state(node);
+    return state != null && state.unsure[memory] != '0;
+  endfunction
+
+  // node register REPAIR words in the repair word pair format
+  function logic [WordWidth-1:0] rows_word(input int unsigned node, input int unsigned memory);
+    enf_mem_node state = this.state(node);
+    if (state == null) return '0;
+    return state.slot_pair(state.repair[memory], state.fused[memory], 1'b0, 1'b0);
+  endfunction
+
+  function logic [WordWidth-1:0] columns_word(input int unsigned node, input int unsigned memory);
+    enf_mem_node state = this.state(node);
+    if (state == null) return '0;
+    return state.slot_pair(state.repair[memory], state.fused[memory], 1'b1, state.flags()[memory]);
+  endfunction
+
+  // result store entry in the repair word pair format, as pages 12 to 15 show it
+  function logic [WordWidth-1:0] store_word(input int unsigned node, input int unsigned memory,
+                                            input bit columns);
+    enf_mem_node state = this.state(node);
+    if (state == null || !mem_enable_bira) return '0;
+    return state.slot_pair(state.store[memory].slots, '0, columns,
+                           columns ? state.flags()[memory] : state.store[memory].repairable);
+  endfunction
+endclass
