@@ -1,0 +1,1314 @@
+package node_model_pkg;
+  import enf_pkg::*;
+  import enf_node_pkg::NodeIrqBits;
+  import enf_dv_cfg_pkg::cfg_legal;
+
+  localparam int unsigned ReportLimit = 25;
+  localparam int unsigned SettleCycles = 32;
+  localparam int unsigned PowerWindow = 8;
+  localparam int unsigned CommandWindow = 4;
+  localparam int unsigned IrqSettle = 4;
+  localparam longint Never = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  typedef enum int {
+    ACCEPT_NO,
+    ACCEPT_YES,
+    ACCEPT_UNKNOWN
+  } accept_e;
+
+  typedef logic [WordWidth-1:0] word_queue_t[$];
+
+  int unsigned report_limit = ReportLimit;
+
+  // scenario tally, checked at the end so that no scenario is skipped silently
+  int unsigned errors;
+  int unsigned unspecified_hits;
+  int unsigned cfg_commits;
+  int unsigned cfg_refusals;
+  int unsigned stage_commits;
+  int unsigned status_fills;
+  int unsigned page_fills[PageWords];
+  int unsigned unavailable_fills;
+  int unsigned return_words;
+  int unsigned patterns_committed;
+  int unsigned patterns_failed;
+  int unsigned patterns_observed;
+  int unsigned fail_entries;
+  int unsigned captures;
+  int unsigned lost_clears;
+  int unsigned power_drops;
+  int unsigned mbist_accepts;
+  int unsigned mbist_refusals;
+  int unsigned actions_accepted;
+  int unsigned actions_refused;
+  int unsigned masked_words;
+  int unsigned ignored_packets;
+
+  function automatic void fail(input string text);
+    errors++;
+    if (errors <= report_limit) $display("ERROR %0t %s", $time, text);
+  endfunction
+
+  // MBIST setup legality, lowest refusal code first among the field checks
+  function automatic bit mbist_legal(input logic [WordWidth-1:0] words[10]);
+    logic [WordWidth-1:0] setup = words[1];
+    int unsigned elements;
+    if (setup[2:0] < 1 || setup[2:0] > LaneCount) return 1'b0;
+    if (setup[7:4] == '0 || setup[3] || setup[31:16] != '0) return 1'b0;
+    if (setup[11:9] > 3'd2) return 1'b0;
+    if (setup[11:9] != 3'd0) return 1'b1;
+    elements = setup[15:12];
+    if (elements < 1 || elements > MarchElements) return 1'b0;
+    for (int unsigned element = 0; element < elements; element++) begin
+      if (words[2+element][1:0] == 2'd3 || words[2+element][31:16] != '0) return 1'b0;
+      for (int unsigned op = 0; op <= words[2+element][3:2]; op++) begin
+        if (words[2+element][4+3*op+:3] > 3'd3) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [63:0] chain_mask_of(input int unsigned count);
+    logic [63:0] mask = '0;
+    for (int unsigned chain = 0; chain < 64; chain++) mask[chain] = chain < count;
+    return mask;
+  endfunction
+
+  // the physical chains of one partition, followed shift by shift
+  class chain_model;
+    int unsigned length;
+    logic [31:0] value[64];
+    logic [31:0] known[64];
+
+    function new(input int unsigned length);
+      this.length = length;
+      foreach (value[i]) begin
+        value[i] = '0;
+        known[i] = '0;
+      end
+    endfunction
+
+    function void unload(output logic [63:0] bits, output logic [63:0] bits_known);
+      foreach (value[i]) begin
+        bits[i] = value[i][length-1];
+        bits_known[i] = known[i][length-1];
+      end
+    endfunction
+
+    function void shift(input logic [63:0] bits);
+      foreach (value[i]) begin
+        value[i] = {value[i][30:0], bits[i]};
+        known[i] = {known[i][30:0], 1'b1};
+      end
+    endfunction
+
+    function void capture(input int unsigned pulses);
+      foreach (value[i]) if (pulses % 2 == 1) value[i] = ~value[i];
+    endfunction
+
+    function void forget();
+      foreach (known[i]) known[i] = '0;
+    endfunction
+  endclass
+
+  // reference node: router, partition and always-on part, stepped once per rising edge
+  class node_model;
+    int unsigned id;
+    chain_model chains;
+
+    // router
+    bit [5:0] power_history;
+    bit [1:0] enable_history;
+    longint power_change_edge;
+    longint enable_change_edge;
+    bit partition_off;
+    accept_e accept;
+    bit match;
+    bit in_packet;
+    enf_header_t header;
+    int unsigned index;
+    int unsigned page;
+    bit clear_lost;
+
+    // always-on part
+    bit results_lost;
+    logic [NodeIrqBits-1:0] irq_status;
+    logic [NodeIrqBits-1:0] irq_enable;
+    logic [NodeIrqBits-1:0] irq_known;
+    longint irq_settle[NodeIrqBits];
+    longint irq_enable_edge;
+    logic [RowWidth-1:0] slot_address[MemPerNode][RepairSlots];
+    bit slot_enable[MemPerNode][RepairSlots];
+    bit slot_fused[MemPerNode][RepairSlots];
+    longint repair_change_edge;
+    longint repair_check_edge;
+
+    // configuration
+    logic [WordWidth-1:0] cfg_words[3];
+    logic [WordWidth-1:0] cfg_stage[3];
+    logic [WordWidth-1:0] shadow[3];
+    bit [2:0] seen;
+    bit config_valid;
+    bit config_error;
+    longint cfg_packet_edge;
+
+    // configuration in force for the packet at the node
+    int mode;
+    int width;
+    int stim_offset;
+    int expect_offset;
+    int mask_offset;
+    int return_offset;
+    int chain_count;
+    int chain_length;
+    int div;
+    int settle;
+    int pulses;
+    int spacing;
+    logic [63:0] chain_mask;
+
+    // held pattern and results
+    logic [PatternIdWidth-1:0] held_index;
+    bit held_valid;
+    bit loaded;
+    logic [63:0] sticky;
+    enf_scan_log_entry_t log_entries[ScanLogDepth];
+    int log_tag[ScanLogDepth];
+    bit log_shown[ScanLogDepth];
+    int log_used;
+    int overflow;
+    logic [PatternIdWidth-1:0] invalid_list[$];
+    int invalid_count;
+    logic [PatternIdWidth-1:0] unobserved_list[$];
+    int unobserved_count;
+    bit stream_error;
+    bit results_unsure;
+
+    // pattern in progress
+    bit active;
+    int tag;
+    int next_tag;
+    logic [PatternIdWidth-1:0] load_index;
+    logic [PatternIdWidth-1:0] unload_index;
+    bit load_valid;
+    bit unload_valid;
+    int shifts;
+    bit observed;
+    logic [63:0] pending_sticky;
+    logic [63:0] return_value[int];
+    logic [63:0] return_known[int];
+    bit failed_known;
+    logic [PatternIdWidth-1:0] failed_load;
+    logic [PatternIdWidth-1:0] failed_unload;
+    bit failed_load_valid;
+    bit failed_unload_valid;
+
+    // scan packet at the node
+    bit scan_open;
+    logic [3:0] scan_opcode;
+    logic [WordWidth-1:0] prefix;
+    bit in_sequence;
+    bit segment_repeat;
+    bit segment_seen;
+    bit segment_first;
+    bit segment_last;
+    logic [PatternIdWidth-1:0] segment_load;
+    logic [PatternIdWidth-1:0] segment_unload;
+    bit segment_load_valid;
+    bit segment_unload_valid;
+    int segment_start;
+    logic [63:0] stim_vector;
+    logic [63:0] expect_vector;
+    logic [63:0] mask_vector;
+    longint last_stream_trailer;
+    longint capture_done;
+
+    // scan packet ignored in an MBIST session
+    bit ignored_open;
+    logic [3:0] ignored_opcode;
+    bit ignored_prefix_seen;
+    bit ignored_irq;
+
+    // memory test and actions
+    logic [WordWidth-1:0] command_words[10];
+    bit mbist_done;
+    logic [WordWidth-1:0] mbist_select;
+    logic [WordWidth-1:0] mbist_setup;
+    logic [3:0] last_error;
+    int error_count;
+    longint command_edge;
+    longint action_edge;
+    logic [3:0] action_code;
+    bit action_unsure;
+    longint session_edge;
+
+    bit trace;
+
+    function void note(input string text);
+      if (trace) $display("model node %0d: %s", id, text);
+    endfunction
+
+    function new(input int unsigned node_id, input int unsigned chain_length);
+      id = node_id;
+      chains = new(chain_length);
+      next_tag = 1;
+      reset();
+    endfunction
+
+    // core reset
+    function void reset();
+      power_history = '0;
+      enable_history = '0;
+      power_change_edge = 0;
+      enable_change_edge = 0;
+      partition_off = 1'b1;
+      accept = ACCEPT_NO;
+      match = 1'b0;
+      in_packet = 1'b0;
+      header = '0;
+      index = 0;
+      page = 0;
+      clear_lost = 1'b0;
+      results_lost = 1'b0;
+      irq_status = '0;
+      irq_enable = '0;
+      irq_known = '1;
+      foreach (irq_settle[i]) irq_settle[i] = 0;
+      irq_enable_edge = 0;
+      foreach (slot_address[m, s]) begin
+        slot_address[m][s] = '0;
+        slot_enable[m][s] = 1'b0;
+        slot_fused[m][s] = 1'b0;
+      end
+      repair_change_edge = 0;
+      repair_check_edge = 0;
+      reset_partition();
+    endfunction
+
+    function void reset_partition();
+      cfg_words = '{default: '0};
+      cfg_stage = '{default: '0};
+      shadow = '{default: '0};
+      seen = '0;
+      config_valid = 1'b0;
+      config_error = 1'b0;
+      cfg_packet_edge = -100;
+      mode = 0;
+      held_index = '0;
+      held_valid = 1'b0;
+      loaded = 1'b0;
+      sticky = '0;
+      foreach (log_entries[i]) begin
+        log_entries[i] = '0;
+        log_tag[i] = 0;
+        log_shown[i] = 1'b0;
+      end
+      log_used = 0;
+      overflow = 0;
+      invalid_list.delete();
+      invalid_count = 0;
+      unobserved_list.delete();
+      unobserved_count = 0;
+      stream_error = 1'b0;
+      results_unsure = 1'b0;
+      active = 1'b0;
+      pending_sticky = '0;
+      return_value.delete();
+      return_known.delete();
+      failed_known = 1'b0;
+      scan_open = 1'b0;
+      segment_seen = 1'b0;
+      ignored_open = 1'b0;
+      ignored_prefix_seen = 1'b0;
+      ignored_irq = 1'b0;
+      last_stream_trailer = -1000;
+      capture_done = -1000;
+      command_words = '{default: '0};
+      mbist_done = 1'b0;
+      mbist_select = '0;
+      mbist_setup = '0;
+      last_error = '0;
+      error_count = 0;
+      command_edge = -1000;
+      action_edge = -1000;
+      action_code = '0;
+      action_unsure = 1'b0;
+      session_edge = -1000;
+      chains.forget();
+    endfunction
+
+    // interrupt events, each bit settles some cycles after the model sets it
+    function void irq_event(input int unsigned bit_index, input longint now,
+                            input int unsigned delay);
+      irq_status[bit_index] = 1'b1;
+      irq_known[bit_index] = 1'b1;
+      if (irq_settle[bit_index] < now + delay) irq_settle[bit_index] = now + delay;
+    endfunction
+
+    // an event of the partition that has not settled may or may not reach the always-on register
+    function void drop_partition_events(input longint now);
+      for (int unsigned b = 0; b < NodeIrqBits; b++) begin
+        if (b == 8 || now >= irq_settle[b]) continue;
+        irq_known[b]  = 1'b0;
+        irq_settle[b] = now;
+      end
+    endfunction
+
+    function void set_results_lost(input longint now);
+      if (!results_lost) irq_event(8, now, IrqSettle);
+      results_lost = 1'b1;
+    endfunction
+
+    function void set_stream_error(input longint now);
+      if (!stream_error) irq_event(5, now, SettleCycles + 2);
+      stream_error = 1'b1;
+    endfunction
+
+    function void record_error(input int unsigned code, input longint now);
+      last_error = 4'(code);
+      if (error_count < 255) error_count++;
+      irq_event(7, now, IrqSettle);
+      command_edge = now;
+    endfunction
+
+    // availability seen by the router for the word latched now
+    function bit power_applied();
+      return power_history[2];
+    endfunction
+
+    function bit power_unsure(input longint now);
+      return now < power_change_edge + PowerWindow;
+    endfunction
+
+    function bit settling(input longint now);
+      return now < last_stream_trailer + SettleCycles || ignored_open;
+    endfunction
+
+    // with no memory to test, the session of an MBIST trailer latched at edge t is still in
+    // progress when the next word is delivered, so a header latched at edge t+1 is ignored
+    function bit in_session(input longint now);
+      return now == session_edge + 1;
+    endfunction
+
+    function bit groups_match(input int unsigned group);
+      return cfg_words[2][16+group];
+    endfunction
+
+    function bit destination(input enf_header_t word);
+      case (word.dest_mode)
+        DEST_UNICAST: return int'(word.dest) == id;
+        DEST_GROUP: return groups_match(word.dest[3:0]);
+        DEST_BROADCAST: return 1'b1;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    function bit decided(input string what);
+      if (accept == ACCEPT_UNKNOWN) begin
+        unspecified_hits++;
+        fail($sformatf("node %0d: %s inside the power-on window", id, what));
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // status words
+    function bit repair_pending();
+      foreach (slot_enable[m, s]) if (slot_enable[m][s] && !slot_fused[m][s]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function logic [WordWidth-1:0] unavailable_word();
+      return {UnavailableMarker, 16'd0, results_lost, 1'b0, 6'(id)};
+    endfunction
+
+    function logic [WordWidth-1:0] node_word(input longint now, output logic [WordWidth-1:0] care);
+      enf_node_status_t status;
+      enf_node_status_t free;
+      status = '0;
+      free = '0;
+      status.marker = StatusMarker;
+      status.node_id = 6'(id);
+      status.available = 1'b1;
+      status.results_lost = results_lost;
+      status.config_valid = config_valid;
+      status.config_error = config_error;
+      status.scan_fail = sticky != '0;
+      status.invalid_pattern = invalid_count != 0;
+      status.unobserved_pattern = unobserved_count != 0;
+      status.fail_log_overflow = overflow != 0;
+      status.mbist_done = mbist_done;
+      status.repair_pending = repair_pending();
+      status.stream_error = stream_error;
+      if (settling(now) || active) free.results_pending = 1'b1;
+      if (settling(now)) begin
+        free.scan_fail = 1'b1;
+        free.invalid_pattern = 1'b1;
+        free.unobserved_pattern = 1'b1;
+        free.fail_log_overflow = 1'b1;
+        free.stream_error = 1'b1;
+      end
+      if (results_unsure) begin
+        free.scan_fail = 1'b1;
+        free.fail_log_overflow = 1'b1;
+      end
+      if (now < command_edge + CommandWindow) begin
+        free.mbist_busy = 1'b1;
+        free.mbist_done = 1'b1;
+      end
+      if (now < repair_change_edge + IrqSettle) free.repair_pending = 1'b1;
+      care = ~free;
+      return status;
+    endfunction
+
+    function logic [WordWidth-1:0] list_word(input logic [PatternIdWidth-1:0] list[$],
+                                             input int pair);
+      logic [WordWidth-1:0] word;
+      word = '0;
+      if (2 * pair < list.size()) word[11:0] = list[2*pair];
+      if (2 * pair + 1 < list.size()) word[27:16] = list[2*pair+1];
+      return word;
+    endfunction
+
+    function int shown_count();
+      int count = 0;
+      foreach (log_shown[i]) if (log_shown[i]) count++;
+      return count;
+    endfunction
+
+    function logic [WordWidth-1:0] repair_word(input int unsigned memory, input bit columns);
+      logic [WordWidth-1:0] word;
+      int unsigned first;
+      word  = '0;
+      first = columns ? 2 : 0;
+      word[8:0] = columns ? {1'b0, slot_address[memory][first][7:0]} : slot_address[memory][first];
+      word[9] = slot_enable[memory][first];
+      word[10] = slot_fused[memory][first];
+      word[24:16] = columns ? {1'b0, slot_address[memory][first+1][7:0]} :
+          slot_address[memory][first+1];
+      word[25] = slot_enable[memory][first+1];
+      word[26] = slot_fused[memory][first+1];
+      return word;
+    endfunction
+
+    function logic [WordWidth-1:0] unfused_mask();
+      logic [WordWidth-1:0] mask = '0;
+      foreach (slot_enable[m, s]) if (slot_enable[m][s] && !slot_fused[m][s]) mask[m] = 1'b1;
+      return mask;
+    endfunction
+
+    function enf_repair_reg_t repair_reg(input int unsigned memory);
+      enf_repair_reg_t value;
+      value.row0 = slot_address[memory][0];
+      value.row0_enable = slot_enable[memory][0];
+      value.row1 = slot_address[memory][1];
+      value.row1_enable = slot_enable[memory][1];
+      value.column0 = slot_address[memory][2][7:0];
+      value.column0_enable = slot_enable[memory][2];
+      value.column1 = slot_address[memory][3][7:0];
+      value.column1_enable = slot_enable[memory][3];
+      return value;
+    endfunction
+
+    // word 1 to 16 of a page, with the bits that are free at this time cleared in care
+    function logic [WordWidth-1:0] page_word(input int unsigned page_number,
+                                             input int unsigned word_number, input longint now,
+                                             output logic [WordWidth-1:0] care);
+      logic [WordWidth-1:0] word;
+      int unsigned entry;
+      word = '0;
+      care = '1;
+      case (page_number)
+        0: begin
+          case (word_number)
+            1: word = node_word(now, care);
+            2, 3, 4: word = cfg_words[word_number-2];
+            5: begin
+              word[11:0] = held_index;
+              word[12] = held_valid;
+              if (settling(now) || now < capture_done) care = '0;
+            end
+            6: begin
+              word[0] = enable_history[1];
+              word[1] = power_applied();
+            end
+            default: ;
+          endcase
+        end
+        1: begin
+          case (word_number)
+            1: word = sticky[31:0];
+            2: word = sticky[63:32];
+            3: begin
+              word[4:0]  = 5'(shown_count());
+              word[15:8] = 8'(overflow);
+            end
+            4: begin
+              word[3:0] = 4'(invalid_count);
+              word[7:4] = 4'(unobserved_count);
+            end
+            5, 6, 7, 8: word = list_word(invalid_list, word_number - 5);
+            9, 10, 11, 12: word = list_word(unobserved_list, word_number - 9);
+            default: ;
+          endcase
+          if (settling(now) || (results_unsure && word_number <= 3)) care = '0;
+        end
+        2, 3: begin
+          entry = (page_number - 2) * 8 + (word_number - 1) / 2;
+          if (log_shown[entry]) begin
+            if (word_number % 2 == 1) begin
+              word[15:0] = log_entries[entry].shift;
+              word[21:16] = log_entries[entry].chain;
+              word[22] = log_entries[entry].invalid;
+              word[23] = log_entries[entry].valid;
+            end else begin
+              word[11:0] = log_entries[entry].pattern;
+            end
+          end
+          if (settling(now) || results_unsure) care = '0;
+        end
+        4: begin
+          case (word_number)
+            1: begin
+              word[7] = mbist_done;
+              word[12:9] = last_error;
+              word[23:16] = 8'(error_count);
+              if (now < command_edge + CommandWindow) care = '0;
+            end
+            2: word = mbist_select;
+            6: word = mbist_setup;
+            default: ;
+          endcase
+        end
+        7: if (word_number == 4) word = unfused_mask();
+        8, 9, 10, 11: begin
+          word = repair_word(8 * (page_number - 8) + (word_number - 1) / 2, word_number % 2 == 0);
+        end
+        default: ;
+      endcase
+      return word;
+    endfunction
+
+    // configuration
+    function void take_config();
+      mode = cfg_words[0][25:24];
+      stim_offset = cfg_words[0][4:0];
+      width = cfg_words[0][8:5];
+      expect_offset = cfg_words[0][13:9];
+      mask_offset = cfg_words[0][18:14];
+      return_offset = cfg_words[0][23:19];
+      chain_length = cfg_words[1][15:0];
+      chain_count = cfg_words[1][22:16];
+      div = cfg_words[1][29:23];
+      settle = cfg_words[2][7:0];
+      pulses = cfg_words[2][10:8];
+      spacing = cfg_words[2][15:11];
+      chain_mask = chain_mask_of(chain_count);
+    endfunction
+
+    function void commit_config(input logic [WordWidth-1:0] words[3], input longint now);
+      bit legal;
+      note($sformatf("configuration %h %h %h at %0d", words[0], words[1], words[2], now));
+      cfg_words = words;
+      legal = cfg_legal(words[0], words[1], words[2]);
+      config_valid = legal && words[0][25:24] != 0;
+      if (!legal && !config_error) irq_event(4, now, IrqSettle);
+      config_error = !legal;
+      cfg_commits++;
+      if (!legal) cfg_refusals++;
+    endfunction
+
+    // pattern bookkeeping
+    function void append_invalid(input logic [PatternIdWidth-1:0] pattern);
+      note($sformatf("invalid %0d", pattern));
+      if (invalid_list.size() < PatternListDepth) invalid_list.push_back(pattern);
+      if (invalid_count < 15) invalid_count++;
+    endfunction
+
+    function void append_unobserved(input logic [PatternIdWidth-1:0] pattern);
+      note($sformatf("unobserved %0d", pattern));
+      if (unobserved_list.size() < PatternListDepth) unobserved_list.push_back(pattern);
+      if (unobserved_count < 15) unobserved_count++;
+    endfunction
+
+    function void clear_held();
+      held_valid = 1'b0;
+      loaded = 1'b0;
+    endfunction
+
+    function void verdict(input int result_tag, input bit good);
+      foreach (log_entries[i]) begin
+        if (i < log_used && !log_shown[i] && log_tag[i] == result_tag) begin
+          log_shown[i] = 1'b1;
+          log_entries[i].valid = 1'b1;
+          log_entries[i].invalid = !good;
+        end
+      end
+    endfunction
+
+    function void fail_indices(input bit with_load, input logic [PatternIdWidth-1:0] load,
+                               input bit with_unload, input logic [PatternIdWidth-1:0] unload);
+      if (with_load) append_invalid(load);
+      if (with_unload) append_invalid(unload);
+      clear_held();
+    endfunction
+
+    function void remember_failed(input logic [PatternIdWidth-1:0] load, input bit with_load,
+                                  input logic [PatternIdWidth-1:0] unload, input bit with_unload);
+      failed_known = 1'b1;
+      failed_load = load;
+      failed_load_valid = with_load;
+      failed_unload = unload;
+      failed_unload_valid = with_unload;
+    endfunction
+
+    function void fail_pattern();
+      if (!active) return;
+      remember_failed(load_index, load_valid, unload_index, unload_valid);
+      verdict(tag, 1'b0);
+      pending_sticky = '0;
+      fail_indices(load_valid, load_index, unload_valid, unload_index);
+      active = 1'b0;
+      return_value.delete();
+      return_known.delete();
+      patterns_failed++;
+    endfunction
+
+    function void commit_pattern(input longint now);
+      verdict(tag, 1'b1);
+      if (sticky == '0 && pending_sticky != '0) begin
+        irq_event(3, now, SettleCycles + 2);
+        if (results_unsure) irq_known[3] = 1'b0;
+      end
+      sticky |= pending_sticky;
+      pending_sticky = '0;
+      if (load_valid) begin
+        held_index = load_index;
+        loaded = 1'b1;
+      end
+      active = 1'b0;
+      patterns_committed++;
+    endfunction
+
+    function logic [63:0] field_bits(input logic [WordWidth-1:0] data, input int offset,
+                                     input int position);
+      logic [63:0] bits;
+      if (position * width >= 64) return '0;
+      bits = 64'((data >> offset) & ((32'd1 << width) - 1));
+      return bits << (position * width);
+    endfunction
+
+    function int return_lag();
+      return (8 + div - 1) / div;
+    endfunction
+
+    function void scan_header(input enf_header_t word, input longint now);
+      scan_open = 1'b0;
+      ignored_open = 1'b0;
+      if (word.opcode != OP_STREAM && word.opcode != OP_CAPTURE) return;
+      if (!config_valid) return;
+      if (in_session(now)) begin
+        ignore_header(word.opcode, now);
+        return;
+      end
+      take_config();
+      scan_open = 1'b1;
+      scan_opcode = word.opcode;
+      in_sequence = 1'b0;
+      segment_seen = 1'b0;
+      stim_vector = '0;
+      expect_vector = '0;
+      mask_vector = '0;
+    endfunction
+
+    function void segment_begin(input logic [WordWidth-1:0] segment_word, input longint now);
+      segment_seen = 1'b1;
+      segment_repeat = 1'b0;
+      segment_first = prefix[24];
+      segment_last = prefix[25];
+      segment_load_valid = prefix[26];
+      segment_unload_valid = prefix[27];
+      segment_load = prefix[11:0];
+      segment_unload = prefix[23:12];
+      segment_start = segment_word[15:0];
+      note($sformatf("prefix %h start %0d at %0d, active %0b shifts %0d, held %0d valid %0b loaded %0b",
+                     prefix, segment_start, now, active, shifts, held_index, held_valid, loaded));
+
+      if (segment_first) begin
+        if (active) begin
+          fail_pattern();
+          set_stream_error(now);
+        end
+        in_sequence = segment_start == 0;
+        if (!in_sequence) begin
+          set_stream_error(now);
+          clear_held();
+          chains.forget();
+          return;
+        end
+        active = 1'b1;
+        failed_known = 1'b0;
+        tag = next_tag;
+        next_tag++;
+        load_index = segment_load;
+        unload_index = segment_unload;
+        load_valid = segment_load_valid;
+        unload_valid = segment_unload_valid;
+        shifts = 0;
+        pending_sticky = '0;
+        return_value.delete();
+        return_known.delete();
+        observed = 1'b0;
+        if (unload_valid) begin
+          observed = held_valid && held_index == unload_index;
+          if (!observed) append_unobserved(unload_index);
+          else patterns_observed++;
+        end
+        held_valid = 1'b0;
+        return;
+      end
+
+      in_sequence = active && load_index == segment_load && unload_index == segment_unload &&
+          load_valid == segment_load_valid && unload_valid == segment_unload_valid &&
+          shifts == segment_start;
+      if (!in_sequence) begin
+        fail_pattern();
+        segment_repeat = failed_known && failed_load == segment_load &&
+            failed_unload == segment_unload && failed_load_valid == segment_load_valid &&
+            failed_unload_valid == segment_unload_valid;
+        set_stream_error(now);
+        clear_held();
+        chains.forget();
+      end
+    endfunction
+
+    function void log_fails(input logic [63:0] fails, input int shift);
+      for (int chain = 0; chain < 64; chain++) begin
+        if (!fails[chain]) continue;
+        fail_entries++;
+        if (log_used < ScanLogDepth) begin
+          log_entries[log_used] = '0;
+          log_entries[log_used].pattern = unload_index;
+          log_entries[log_used].chain = ChainIdWidth'(chain);
+          log_entries[log_used].shift = ShiftWidth'(shift);
+          log_tag[log_used] = tag;
+          log_shown[log_used] = 1'b0;
+          log_used++;
+        end else if (overflow < 255) begin
+          overflow++;
+        end
+      end
+    endfunction
+
+    function void issue_shift(input int shift, input bit compare);
+      logic [63:0] unload_bits;
+      logic [63:0] unload_known;
+      logic [63:0] fails;
+      chains.unload(unload_bits, unload_known);
+      chains.shift(stim_vector & chain_mask);
+      if (!compare) return;
+      if (mode == SCAN_RETURN) begin
+        return_value[shift] = unload_bits & chain_mask;
+        return_known[shift] = unload_known | ~chain_mask;
+      end
+      if (mode == SCAN_COMPARE && observed) begin
+        if (((~unload_known) & mask_vector & chain_mask) != '0) results_unsure = 1'b1;
+        fails = (unload_bits ^ expect_vector) & mask_vector & chain_mask & unload_known;
+        if (fails != '0) begin
+          pending_sticky |= fails;
+          log_fails(fails, shift);
+        end
+      end
+    endfunction
+
+    // one payload word of a delivered STREAM packet, returns the word forwarded
+    function logic [WordWidth-1:0] stream_word(input int unsigned word_index,
+                                               input logic [WordWidth-1:0] data,
+                                               input longint now,
+                                               inout logic [WordWidth-1:0] care);
+      int data_index;
+      int position;
+      int shift;
+      int source;
+      logic [WordWidth-1:0] forwarded;
+      forwarded = data;
+      if (word_index == 0) begin
+        prefix = data;
+        return forwarded;
+      end
+      if (word_index == 1) begin
+        segment_begin(data, now);
+        return forwarded;
+      end
+
+      data_index = word_index - 2;
+      position = data_index % div;
+      shift = segment_start + data_index / div;
+      source = shift - return_lag();
+
+      // returned data of the shift R earlier in this pattern
+      if (mode == SCAN_RETURN && in_sequence) begin
+        if (return_value.exists(source)) begin
+          for (int b = 0; b < width; b++) begin
+            int j = position * width + b;
+            forwarded[return_offset+b] = j < 64 ? return_value[source][j] : 1'b0;
+            care[return_offset+b] = j >= 64 || return_known[source][j];
+          end
+          return_words++;
+        end else if (source >= chain_length) begin
+          for (int b = 0; b < width; b++) care[return_offset+b] = 1'b0;
+        end
+      end else if (mode == SCAN_RETURN && source >= 0) begin
+        for (int b = 0; b < width; b++) care[return_offset+b] = 1'b0;
+      end
+
+      stim_vector |= field_bits(data, stim_offset, position);
+      if (mode == SCAN_COMPARE) begin
+        expect_vector |= field_bits(data, expect_offset, position);
+        mask_vector |= field_bits(data, mask_offset, position);
+      end
+      if (position != div - 1) return forwarded;
+
+      if (in_sequence && shift < chain_length) issue_shift(shift, 1'b1);
+      if (in_sequence) shifts++;
+      stim_vector   = '0;
+      expect_vector = '0;
+      mask_vector   = '0;
+      return forwarded;
+    endfunction
+
+    function void stream_trailer(input bit good, input longint now);
+      last_stream_trailer = now;
+      if (!segment_seen) return;
+      if (!in_sequence) begin
+        if (!segment_repeat) begin
+          fail_indices(segment_load_valid, segment_load, segment_unload_valid, segment_unload);
+          remember_failed(segment_load, segment_load_valid, segment_unload, segment_unload_valid);
+        end
+        return;
+      end
+      if (!good) begin
+        fail_pattern();
+        return;
+      end
+      if (!segment_last) return;
+      if (shifts < chain_length) begin
+        fail_pattern();
+        set_stream_error(now);
+        return;
+      end
+      commit_pattern(now);
+    endfunction
+
+    function void capture_trailer(input longint now);
+      longint start;
+      if (active) begin
+        fail_pattern();
+        set_stream_error(now);
+      end
+      start = now + 2;
+      if (capture_done > start) start = capture_done;
+      capture_done = start + 2 * settle + (pulses - 1) * spacing + 1 + 4;
+      chains.capture(pulses);
+      held_valid = loaded;
+      loaded = 1'b0;
+      captures++;
+    endfunction
+
+    // a node in scan use reports the packet but neither shifts nor captures, so the held pattern
+    // stays, and the interrupt of its stream_error is left open until the trailer. The packet
+    // never becomes the pattern that failed last, so a later segment of it appends again.
+    function void ignore_header(input logic [3:0] opcode, input longint now);
+      note($sformatf("opcode %0d ignored in a session at %0d", opcode, now));
+      ignored_open = 1'b1;
+      ignored_opcode = opcode;
+      ignored_prefix_seen = 1'b0;
+      ignored_irq = !stream_error;
+      stream_error = 1'b1;
+      if (ignored_irq) begin
+        irq_status[5] = 1'b1;
+        irq_known[5] = 1'b1;
+        irq_settle[5] = Never;
+      end
+      ignored_packets++;
+    endfunction
+
+    function void ignored_word(input int unsigned word_index, input logic [WordWidth-1:0] data);
+      if (word_index != 0) return;
+      prefix = data;
+      ignored_prefix_seen = 1'b1;
+    endfunction
+
+    function void ignore_trailer(input longint now);
+      ignored_open = 1'b0;
+      last_stream_trailer = now;
+      if (ignored_irq) irq_settle[5] = now + SettleCycles + 2;
+      if (ignored_opcode != OP_STREAM || !ignored_prefix_seen) return;
+      if (prefix[26]) append_invalid(prefix[11:0]);
+      if (prefix[27]) append_invalid(prefix[23:12]);
+    endfunction
+
+    function void scan_trailer(input bit good, input longint now);
+      if (ignored_open) begin
+        ignore_trailer(now);
+        return;
+      end
+      if (!scan_open) return;
+      note($sformatf("trailer of opcode %0d good %0b at %0d", scan_opcode, good, now));
+      scan_open = 1'b0;
+      if (scan_opcode == OP_STREAM) stream_trailer(good, now);
+      else if (good) capture_trailer(now);
+    endfunction
+
+    // memory test request with no memory present, and repair actions
+    function void mbist_request(input longint now);
+      int unsigned code;
+      code = 0;
+      if (active || now < capture_done) code = 1;
+      else if (!mbist_legal(command_words)) code = 3;
+      else if (now == action_edge + 1) code = 4;
+      if (code != 0) begin
+        record_error(code, now);
+        mbist_refusals++;
+        return;
+      end
+      mbist_select = command_words[0];
+      mbist_setup = command_words[1];
+      mbist_done = 1'b1;
+      irq_event(0, now, IrqSettle);
+      command_edge = now;
+      session_edge = now;
+      mbist_accepts++;
+    endfunction
+
+    function void action_request(input logic [WordWidth-1:0] data, input longint now);
+      int unsigned code;
+      note($sformatf("action %h at %0d", data, now));
+      code = 0;
+      if (now == action_edge + 1) code = 4;
+      else if (data[31:4] != '0 || data[3:0] > 4'd3) code = 6;
+      if (code != 0) begin
+        record_error(code, now);
+        actions_refused++;
+        return;
+      end
+      action_edge = now;
+      action_code = data[3:0];
+      action_unsure = settling(now) || active;
+      actions_accepted++;
+    endfunction
+
+    // the action of a request latched at edge t runs in cycle t, so its effect holds from edge t+1
+    function void run_action(input longint now);
+      note($sformatf("action %0d runs, effect from %0d", action_code, now));
+      case (action_code)
+        4'd2: begin
+          foreach (slot_enable[m, s]) begin
+            if (slot_enable[m][s] && !slot_fused[m][s]) begin
+              slot_enable[m][s]  = 1'b0;
+              slot_address[m][s] = '0;
+              repair_check_edge  = now;
+            end
+          end
+        end
+        4'd3: begin
+          results_unsure = action_unsure;
+          sticky = '0;
+          foreach (log_entries[i]) begin
+            log_entries[i] = '0;
+            log_shown[i] = 1'b0;
+            log_tag[i] = 0;
+          end
+          log_used = 0;
+          overflow = 0;
+          invalid_list.delete();
+          invalid_count = 0;
+          unobserved_list.delete();
+          unobserved_count = 0;
+          stream_error = 1'b0;
+          mbist_done = 1'b0;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // one rising edge: the router step, then the action that the last edge requested
+    function enf_ring_word_t step(input enf_ring_word_t word, input bit power_in,
+                                  input bit enable_in, input longint now,
+                                  inout logic [WordWidth-1:0] care);
+      enf_ring_word_t out_word;
+      out_word = route(word, power_in, enable_in, now, care);
+      if (now == action_edge + 1) run_action(now);
+      return out_word;
+    endfunction
+
+    // data ring at one rising edge; care marks the data bits that are checked
+    function enf_ring_word_t route(input enf_ring_word_t word, input bit power_in,
+                                  input bit enable_in, input longint now,
+                                  inout logic [WordWidth-1:0] care);
+      enf_ring_word_t out_word;
+      accept_e available;
+      accept_e previous;
+      int unsigned slot;
+      logic [WordWidth-1:0] fill;
+      logic [WordWidth-1:0] fill_care;
+
+      if (power_in != power_history[0]) power_change_edge = now;
+      if (enable_in != enable_history[0]) enable_change_edge = now;
+      power_history  = {power_history[4:0], power_in};
+      enable_history = {enable_history[0], enable_in};
+
+      if (!power_applied() || !enable_history[1]) available = ACCEPT_NO;
+      else if (&power_history[5:2]) available = ACCEPT_YES;
+      else available = ACCEPT_UNKNOWN;
+
+      if (!power_applied()) begin
+        if (!partition_off) begin
+          note($sformatf("partition off at %0d", now));
+          drop_partition_events(now);
+          reset_partition();
+        end
+        partition_off = 1'b1;
+      end else begin
+        partition_off = 1'b0;
+      end
+      if (power_history[3] && !power_applied()) begin
+        set_results_lost(now);
+        power_drops++;
+      end
+
+      previous = accept;
+      if (word.valid && word.kind == KIND_HEADER) begin
+        accept = available;
+      end else if (available == ACCEPT_NO) begin
+        accept = ACCEPT_NO;
+      end else if (available == ACCEPT_UNKNOWN && accept == ACCEPT_YES) begin
+        accept = ACCEPT_UNKNOWN;
+      end
+
+      // a packet cut by the node becoming unavailable counts as one with a bad trailer
+      if (previous == ACCEPT_YES && accept == ACCEPT_NO && in_packet && match) begin
+        scan_trailer(1'b0, now);
+        seen = '0;
+      end
+
+      out_word = word;
+      if (!word.valid) return out_word;
+
+      unique case (word.kind)
+        KIND_HEADER: begin
+          header = enf_header_t'(word.data);
+          match = destination(header);
+          index = 0;
+          seen = '0;
+          in_packet = 1'b1;
+          scan_open = 1'b0;
+          ignored_open = 1'b0;
+          if (match && accept == ACCEPT_YES) scan_header(header, now);
+        end
+
+        KIND_PAYLOAD: begin
+          slot = index;
+          index++;
+          if (header.opcode == OP_STATUS) begin
+            if ((header.dest_mode == DEST_GROUP || header.dest_mode == DEST_BROADCAST) &&
+                slot == id + 1) begin
+              if (decided("summary word")) begin
+                if (accept == ACCEPT_NO) begin
+                  out_word.data = unavailable_word();
+                  care = '1;
+                  unavailable_fills++;
+                end else if (match) begin
+                  out_word.data = node_word(now, care);
+                  status_fills++;
+                end
+              end
+            end else if (header.dest_mode == DEST_UNICAST && int'(header.dest) == id &&
+                         slot >= 1 && slot <= PageWords) begin
+              if (decided("page word")) begin
+                if (accept == ACCEPT_NO) begin
+                  out_word.data = unavailable_word();
+                  care = '1;
+                  unavailable_fills++;
+                end else begin
+                  out_word.data = page_word(page, slot, now, care);
+                  page_fills[page]++;
+                end
+              end
+            end
+            if (slot == 0) begin
+              page = word.data[3:0];
+              clear_lost = word.data[31];
+            end
+          end else if (match && accept != ACCEPT_NO && decided("packet word")) begin
+            unique case (header.opcode)
+              OP_CFG: begin
+                if (slot < 3) begin
+                  shadow[slot] = word.data;
+                  seen[slot]   = 1'b1;
+                end
+              end
+              OP_STREAM: begin
+                if (scan_open) out_word.data = stream_word(slot, word.data, now, care);
+                else if (ignored_open) ignored_word(slot, word.data);
+              end
+              OP_MBIST, OP_REPAIR: if (slot < 10) command_words[slot] = word.data;
+              default: ;
+            endcase
+          end
+        end
+
+        KIND_TRAILER: begin
+          if (match && accept != ACCEPT_NO && decided("trailer")) begin
+            unique case (header.opcode)
+              OP_CFG: begin
+                if (word.trailer_ok && seen == 3'b111) begin
+                  commit_config(shadow, now);
+                  cfg_packet_edge = now;
+                end
+              end
+              OP_STREAM, OP_CAPTURE: scan_trailer(word.trailer_ok, now);
+              OP_MBIST: if (word.trailer_ok) mbist_request(now);
+              OP_REPAIR: begin
+                // the action would run in the first cycle of the partition reset
+                if (word.trailer_ok && power_history[1]) action_request(command_words[0], now);
+                else if (word.trailer_ok) note($sformatf("action lost to a power-off at %0d", now));
+              end
+              default: ;
+            endcase
+          end
+          if (header.opcode == OP_STATUS && header.dest_mode == DEST_UNICAST &&
+              int'(header.dest) == id && accept != ACCEPT_NO && word.trailer_ok && clear_lost) begin
+            if (decided("clear of results lost")) begin
+              if (results_lost) lost_clears++;
+              results_lost = 1'b0;
+            end
+          end
+          accept = ACCEPT_NO;
+          in_packet = 1'b0;
+          header = '0;
+        end
+
+        default: ;
+      endcase
+      if (care != '1 && word.kind == KIND_PAYLOAD) masked_words++;
+      return out_word;
+    endfunction
+
+    // node registers
+    static function int register_part(input int unsigned register);
+      if (register <= 5) return 1;
+      if (register >= 8 && register <= 13) return 2;
+      if (register >= 16 && register <= 31) return 2;
+      if (register >= 64 && register <= 127) return 1;
+      return 0;
+    endfunction
+
+    function bit available_now();
+      return power_applied() && &power_history[5:2] && enable_history[1];
+    endfunction
+
+    function logic [WordWidth-1:0] register_value(input int unsigned register,
+                                                  input logic [WordWidth-1:0] data,
+                                                  input longint now,
+                                                  output logic [WordWidth-1:0] care);
+      logic [WordWidth-1:0] word;
+      word = '0;
+      care = '1;
+      case (register)
+        0: begin
+          word[5:0] = 6'(id);
+          word[6] = power_applied();
+          word[7] = enable_history[1];
+          word[8] = available_now();
+          word[9] = results_lost;
+          if (power_unsure(now) || now < enable_change_edge + PowerWindow) care[8:6] = '0;
+        end
+        1: begin
+          if (available_now()) word = node_word(now, care);
+          else word = unavailable_word();
+          if (power_unsure(now) || now < enable_change_edge + PowerWindow) care = '0;
+        end
+        2: begin
+          word[NodeIrqBits-1:0] = irq_status;
+          for (int b = 0; b < NodeIrqBits; b++) begin
+            if (!irq_known[b] || now < irq_settle[b]) care[b] = 1'b0;
+          end
+        end
+        3: word[NodeIrqBits-1:0] = irq_enable;
+        8, 9, 10: word = cfg_stage[register-8];
+        default: begin
+          if (register >= 16 && register <= 31) begin
+            word = page_word(data[3:0], register - 15, now, care);
+            if (power_unsure(now) || now < enable_change_edge + PowerWindow) care = '0;
+          end else if (register >= 64) begin
+            word = repair_word((register - 64) / 2, register % 2 == 1);
+          end
+        end
+      endcase
+      return word;
+    endfunction
+
+    function void register_write(input int unsigned register, input logic [WordWidth-1:0] data,
+                                 input longint now);
+      case (register)
+        0: if (data[9]) results_lost = 1'b0;
+        2: begin
+          for (int b = 0; b < NodeIrqBits; b++) begin
+            if (!data[b]) continue;
+            irq_known[b] = now >= irq_settle[b];
+            irq_status[b] = 1'b0;
+          end
+          irq_enable_edge = now;
+        end
+        3: begin
+          irq_enable = data[NodeIrqBits-1:0];
+          irq_enable_edge = now;
+        end
+        5: begin
+          if (data[0]) begin
+            foreach (slot_fused[m, s]) begin
+              if (slot_fused[m][s]) begin
+                slot_fused[m][s] = 1'b0;
+                slot_enable[m][s] = 1'b0;
+                slot_address[m][s] = '0;
+                repair_change_edge = now;
+              end
+            end
+          end
+        end
+        8, 9, 10: cfg_stage[register-8] = data;
+        11: begin
+          // the packet's configuration stands when both commit at one edge
+          if (data[0] && cfg_packet_edge != now) begin
+            commit_config(cfg_stage, now);
+            stage_commits++;
+          end
+        end
+        12: action_request(data, now);
+        default: ;
+      endcase
+    endfunction
+
+    function void merge(input logic [CtrlAddrWidth-1:0] address, input logic [WordWidth-1:0] data,
+                        input longint now);
+      int unsigned memory = address[4:0];
+      int unsigned slot = address[6:5];
+      note($sformatf("merge %h %h at %0d", address, data, now));
+      slot_address[memory][slot] = slot >= 2 ? {1'b0, data[7:0]} : data[8:0];
+      slot_enable[memory][slot] = data[9];
+      slot_fused[memory][slot] = data[10];
+      repair_change_edge = now;
+    endfunction
+
+    // interrupt line, or -1 while the model cannot tell
+    function int irq_line(input longint now);
+      if (now < irq_enable_edge + IrqSettle) return -1;
+      for (int b = 0; b < NodeIrqBits; b++) begin
+        if (irq_enable[b] && (!irq_known[b] || now < irq_settle[b])) return -1;
+      end
+      return (irq_status & irq_enable) != '0;
+    endfunction
+  endclass
+
+endpackage
