@@ -47,8 +47,8 @@ First review
      - high
      - The ring word carries its source port, and the egress routes and
        returns credits by source.
-     - ``top_source_routing``, test-port side only. The AXI4-Stream
-       direction waits for that port.
+     - ``top_source_routing``, ``top_axis_route`` and
+       ``top_ports_ownership``
    * - R4
      - A 64-word credit loop was shorter than the round trip of about 70
        cycles, which capped AXI4-Stream throughput near 93 %. A TREADY held
@@ -57,7 +57,8 @@ First review
      - medium
      - A 96-word FIFO with 96 credits. Only cycles in which the source offers
        nothing count toward the release time and the stall limit.
-     - not yet written
+     - ``top_axis_backpressure``, ``axis_random`` and
+       ``top_axis_throughput``
    * - R5
      - A second MBIST session overwrote the new slots of the first, and a
        retest after soft repair found nothing new, so a burn wrote nothing and
@@ -66,7 +67,10 @@ First review
      - A fused bit per repair-register slot. The result store gathers slots
        until a burn or a clear, and a burn writes every slot that is not
        fused. Pending slots cover new fails and applied slots do not.
-     - not yet written
+     - ``top_repair_state`` (two sessions gather the slots of one memory,
+       then a soft repair, a retest and a burn, and a core reset loads the
+       burned slots back), ``top_mbist_repair``, ``top_fuse_soft``,
+       ``top_fuse_burn``, ``bira_smoke`` and ``fuse_random``
    * - R6
      - A bad header dropped STREAM N and its capture, so STREAM N+1 unloaded
        chains that still held the response of N-1 and reported false fails
@@ -81,8 +85,11 @@ First review
        loaded a wrong row or stopped every later load at its parity error.
      - high
      - Each burn is a block with a length and a done bit that is blown last,
-       and the loader skips a block without its done bit.
-     - not yet written
+       and the loader skips a block without its done bit. A header that a
+       reset cut short fails its complement check and is walked over as one
+       word.
+     - ``top_fuse_stuck``, ``top_fuse_burn``, ``fuse_random`` and
+       ``fuse_long``, which also cut burns with a core reset at every step
    * - R8
      - With four lanes requested and a cap of two, the node at the pointer was
        never granted and strict round robin hung every node. A node disabled
@@ -91,7 +98,8 @@ First review
      - high
      - The grant carries a lane count clipped to the cap. A disable or
        power-off stops the engine first, and the grant returns only then.
-     - not yet written
+     - ``top_mbist_cap``, ``top_mbist_power``, ``sched_random``,
+       ``sched_long`` and ``mbist_random``
    * - R9
      - The example configuration of the requirements (8-bit slice, 64 chains,
        div 8, compare on) needed 192 bits a shift and got 64, so every node
@@ -146,10 +154,13 @@ is closed by a rule of Enif-PSN interface specification.
        counted as free or taken change under it.
      - high
      - Repair commands queue in order, four deep. Each starts only when the
-       earlier commands and every MBIST session have finished, no session is
-       granted while one is queued or running, and a queue overflow is
-       counted and reported (section Command queue).
-     - not yet written
+       earlier commands have finished and no session has held a grant for
+       eight cycles, no session is granted while one is queued or running,
+       and a queue overflow is counted and reported (section Command queue).
+     - ``top_fuse_queue`` and ``fuse_random`` for the queue and the wait of
+       eight cycles after the last grant, ``sched_random`` and ``sched_long``
+       for the held grants, ``top_fuse_session`` for commands that meet a
+       session at the top.
    * - 3
      - A STATUS frame right behind the last STREAM packet passes the node
        before the verdict of the last shifts and the last log entries, and
@@ -168,7 +179,7 @@ is closed by a rule of Enif-PSN interface specification.
      - After a burn verifies, each burned slot is merged into its repair
        register with its address and fused bit set, and only then removed
        from the result store (section Analyze and burn).
-     - not yet written
+     - ``top_fuse_retest``, ``top_fuse_burn`` and ``fuse_random``
    * - 5
      - The unrepairable flag sat with the BIRA results in the partition and
        was lost over a power cycle, so a later burn wrote a partial repair
@@ -177,7 +188,11 @@ is closed by a rule of Enif-PSN interface specification.
      - The flag is kept in the always-on part beside the repair register,
        and a clear removes it only together with the memory's unfused slots
        (section Result store).
-     - not yet written
+     - ``top_repair_state`` for a flagged memory with soft-repaired slots
+       over a power cycle, the burn and boot that leave it out, and a flag
+       that only REPAIR action 2 (packet or ``ACTION``) and a core reset
+       clear, ``top_mbist_power`` for the flag over a power cycle in
+       mid-session, and ``fuse_random``
    * - 6
      - A tile power-cycles during a scan run. Its results and configuration
        are gone, and its status afterwards looks clean.

@@ -390,9 +390,10 @@ The egress has two stages after the tail. With N for ``NODE_COUNT``, a word of
 a returned packet is held by the return filter in cycle t+N+2 and by the output
 register in cycle t+N+3, and the tester samples it on ``tp_out`` at edge t+N+4,
 which is 68 cycles at 64 nodes. A word of a returned AXI4-Stream packet is
-offered on ``axis_out`` with ``axis_out_tvalid`` high no later than cycle t+N+5
-when the egress FIFO holds no earlier word, so a ready sink takes it within 70
-cycles at 64 nodes. These latencies do not change when nodes are bypassed.
+offered on ``axis_out`` with ``axis_out_tvalid`` high in exactly cycle t+N+5
+when the egress FIFO holds no earlier word, so a ready sink takes it at edge
+t+N+6, 70 cycles at 64 nodes. These latencies do not change when nodes are
+bypassed.
 
 Ingress
 -------
@@ -419,7 +420,7 @@ low. A cycle in which the ingress holds ``axis_in_tready`` low while
 
 Inside a packet, a source that has been idle for ``STALL_LIMIT`` consecutive
 cycles has its packet closed early (error 7). A value of 0 disables the limit.
-The TAP bridge delivers at most one word per 40 TCK periods, which is about 310
+The TAP bridge delivers at most one word per 37 TCK periods, which is about 284
 cycles at 50 MHz, so software must keep the limit above the word interval of
 the TCK in use, or disable it, while the TAP bridge sends.
 
@@ -446,6 +447,12 @@ the ingress holds no egress credit. The ingress holds 96 credits after reset,
 spends one for every word of a returning AXI4-Stream packet that it admits
 (header, payload and trailer) and regains one for every word that leaves the
 AXI4-Stream egress FIFO. Words discarded after an error need no credit.
+
+The port has no register slice. ``axis_in_tready`` depends combinationally on
+``axis_in_tvalid``, because a port with no owner is granted in the cycle of its
+word, and on the return flag of the packet, which for a header is bit 19 of
+``axis_in_tdata`` in the same cycle. The first transfer after a core reset can
+complete at edge 7 (see Core reset).
 
 TAP bridge words
 ~~~~~~~~~~~~~~~~
@@ -523,7 +530,8 @@ AXI4-Stream port enter the AXI4-Stream egress FIFO and leave on ``axis_out``,
 with ``axis_out_tlast`` high on the trailer. A change of owner while packets
 are on the ring therefore sends none of them astray. The credits of the
 AXI4-Stream ingress keep the FIFO from overflowing however long
-``axis_out_tready`` stays low.
+``axis_out_tready`` stays low. A word that transfers on ``axis_out`` at edge e
+returns its credit to the ingress as a one-cycle pulse in cycle e.
 
 Node configuration
 ==================
@@ -690,9 +698,14 @@ a segment that do not fill a shift are ignored. Nodes that share a pattern of
 several segments must share ``div`` so that every segment ends on a shift
 boundary for each of them.
 
-Nodes with mode 0 or a refused configuration ignore STREAM and CAPTURE packets.
-Nodes in an MBIST session ignore them too, and report them as given in Pattern
-validity.
+Nodes with mode 0 or a refused configuration ignore STREAM and CAPTURE packets
+without a report, also during an MBIST session. Nodes with a scan configuration
+in force ignore them during an MBIST session too, and report them as given in
+Pattern validity. The session is tested when the header is delivered to the node. An
+accepted MBIST packet holds its session in progress in at least the cycle after
+its trailer is delivered, also when it selects no memory with a valid
+descriptor, so a STREAM or CAPTURE header delivered in that cycle is always
+ignored. An ignored STREAM packet passes unchanged, return field included.
 
 Shifts
 ------
@@ -705,11 +718,12 @@ same way from their own offsets. Chain i (below ``chain_count``) takes bit i of
 each vector, and the rest of the vector is ignored.
 
 The node shifts its chains for the first ``chain_length`` shifts of a pattern.
-Later shifts of the pattern are not shifted, and in return mode they carry
-returned data only. A shift's clock pulse comes at most two cycles after the
-cycle in which the word completing the shift is in the node's hop register.
-When shifting is not allowed in that cycle (see Capture), the pulse comes at
-most two cycles after shifting is allowed again.
+Later shifts of the pattern give no pulse, and in return mode they carry
+returned data only. Let t be the cycle in which the word completing a shift is
+in the node's hop register. The shift's clock pulse comes in exactly cycle t+2.
+When a capture sequence whose trailer came before that word has not reached its
+cycle X by cycle t+2, the shift is held and pulses in cycle X of the last such
+sequence instead (see Capture).
 
 Chain and clock-gate interface
 ------------------------------
@@ -734,7 +748,9 @@ Compare mode
 In compare mode chain i fails at shift s when its mask bit is 1 and its unload
 bit differs from its expected bit. A shift that has at least one failing chain
 produces one sticky fail bit and one fail-log entry per failing chain. The node
-compares only the shifts of an observed pattern (see Pattern validity).
+compares only the shifts of an observed pattern (see Pattern validity), and
+only its first ``chain_length`` shifts. The expected and mask fields of later
+shifts are ignored.
 
 Return mode
 -----------
@@ -744,13 +760,21 @@ of the words of shift s+R, where R is ``ceil(8 / div)`` (1 for ``div`` of 8 or
 more). Bit j of the unload vector (chain j for j below ``chain_count``, zero
 above) goes to bit ``ret_offset + (j mod width)`` of word w(j / width) of that
 shift. The tester pads each pattern with R shifts after the last one. The
-return field of the words of shifts 0 to R-1 of a pattern passes unchanged.
+return field of the words of shifts 0 to R-1 of a pattern passes unchanged, and
+so does that of the words of shift ``chain_length + R`` and later. Words at the
+end of a segment that do not fill a shift follow the same rule by their shift
+number.
 
 This departs from Enif-PSN architecture, section Scan path, where returned data
 trails the stimulus by exactly one shift. The unload bits of a shift are known
 only after the previous shift's pulse, and with fewer than 8 words per shift
 the words of the next shift pass the node before that, so the lag is raised to
 at least 8 words.
+
+Every segment in sequence returns its unload bits, also when its
+``unload_valid`` bit is low or its pattern is unobserved, so the tester always
+gets the chain content as it is. The lists in Pattern validity tell which
+patterns the data belongs to. A segment out of sequence returns nothing.
 
 Load mode
 ---------
@@ -764,10 +788,11 @@ Capture
 A CAPTURE packet with a good trailer makes every node that takes it run the
 capture sequence. Let T be the cycle in which the trailer is in the node's hop
 register, S the ``se_settle`` value, n the ``pulse_count`` and P the
-``pulse_spacing``. The sequence starts in cycle C = T+2. When an earlier shift
-still waits for its pulse at that time, C is the cycle after that pulse, and
-when an earlier capture sequence has not yet reached its cycle X, C is that
-cycle X. The sequence is exact.
+``pulse_spacing``. The sequence starts in cycle C, the latest of T+2, the cycle
+after the pulse of every shift completed before the trailer, and cycle X of the
+previous capture sequence. A shift held through the previous window pulses in
+that window's cycle X (see Shifts), so a capture whose trailer follows the held
+shift then starts one cycle after X. The sequence is exact.
 
 .. list-table::
    :header-rows: 1
@@ -790,10 +815,22 @@ From cycle T+1 to cycle X-1 the node can hold one complete shift that waits for
 shifting to resume. A shift-data word that is in the node's hop register in
 that window while a complete shift is already held is a capture overrun. The
 word is dropped and the node treats the packet that carries it as if its
-trailer were bad, sets ``capture_overrun``, and clears its held valid bit. A
-tester that leaves at least ``3·S + (n-1)·P`` cycles between a CAPTURE trailer
-and the next STREAM header at the ingress never causes an overrun. This is the
-minimum capture gap in words.
+trailer were bad, sets ``capture_overrun``, and clears its held valid bit. The
+held shift still pulses in cycle X. The overrunning word and the rest of its
+packet are neither shifted nor compared. In return mode the return fields of
+the overrunning word and of the word after it are undefined, and the later
+words of the packet pass unchanged. Later segments of the pattern are out of
+sequence (see Pattern validity).
+
+A tester that leaves at least ``3·S + (n-1)·P`` cycles between a CAPTURE trailer
+and the next STREAM header at the ingress never causes an overrun, and no shift
+is held. This is the minimum capture gap in words. A shorter gap is allowed,
+and every result is then exact except in two cases. A pattern that overruns is
+reported invalid. In return mode with R of 1, the words of the shift after a
+held shift carry the held shift's unload bits, and such a word that is in the
+node's hop register from cycle X to cycle L+3 carries an undefined return
+field, because the chain outputs reach the return path only three cycles after
+the last capture pulse. This happens only when S is 0 or 1.
 
 A CAPTURE that arrives while a pattern awaits further segments ends that
 pattern as invalid and sets ``stream_error``, and the capture still runs.
@@ -815,9 +852,12 @@ named by ``unload_index`` is observed when the held valid bit is set and the
 held index equals ``unload_index``. Otherwise the node appends ``unload_index``
 to its unobserved list and compares none of the pattern's shifts. The decision
 uses the held state that every earlier packet has left, including a capture
-sequence that is still running when the first segment arrives. On the first
-segment of every pattern the held valid bit is then cleared, because the shifts
-change the chains.
+sequence that is still running when the first segment arrives. It is made when
+the second prefix word of the first segment arrives in sequence, and it stands
+however the segment ends, so a first segment with a bad trailer, a cut or an
+overrun still appends to the unobserved list. On the first segment of every
+pattern the held valid bit is then cleared, because the shifts change the
+chains.
 
 A pattern commits only when every segment from the first arrived in sequence,
 each with a good trailer. A segment is in sequence when it is a first segment
@@ -825,10 +865,12 @@ with ``segment_start_shift`` 0, or when it continues the pattern in progress
 with the same indices and valid flags and with ``segment_start_shift`` equal to
 the number of shifts received for the pattern so far. The last segment must
 also bring the pattern to at least ``chain_length`` shifts. A segment out of
-sequence sets ``stream_error``. A first segment that arrives while another
-pattern awaits further segments ends that pattern with a segment-sequence
-error. After a segment with a bad trailer the pattern ends, so its later
-segments are out of sequence.
+sequence sets ``stream_error``. A first segment, or a later segment out of
+sequence, that arrives while a pattern awaits further segments ends that
+pattern with a segment-sequence error. The ended pattern no longer awaits
+segments, and a following first segment or CAPTURE raises no second error for
+it. After a segment with a bad trailer the pattern ends, so its later segments
+are out of sequence.
 
 When a pattern fails, its ``load_index`` (when ``load_valid`` is set) and its
 ``unload_index`` (when ``unload_valid`` is set) are appended to the invalid
@@ -837,12 +879,14 @@ loads and the expected and mask data of the pattern that it unloads. The same
 holds for a STREAM packet that an MBIST session makes the node ignore, which
 also sets ``stream_error``, and for a packet that is cut by the node becoming
 unavailable. A segment out of sequence counts as a failed pattern of its own
-and appends its indices in the same way, except a later segment of the pattern
-that has just failed (same indices and valid flags), which appends nothing
-more. A pattern whose first segment was lost is therefore still reported. A segment out
-of sequence is still shifted, with the shift numbers that its
-``segment_start_shift`` gives, but it is not compared and its return field
-passes unchanged.
+and appends its indices in the same way when it ends, whether its trailer is
+good or bad or the packet is cut. The one exception is a later segment
+(``first_segment`` low) whose indices and valid flags equal those of the
+pattern that failed last, which appends nothing more. A first segment out of
+sequence always appends. A pattern whose first segment was lost is therefore
+still reported. A segment out of sequence is still shifted, with the shift
+numbers that its ``segment_start_shift`` gives, but it is not compared and its
+return field passes unchanged.
 
 Every compare result and fail-log entry carries the tag of the pattern whose
 shift produced it, and the pattern's verdict is applied by that tag, never by
@@ -868,17 +912,24 @@ cycle.
 Settling and results_pending
 ----------------------------
 
-Every effect of a STREAM packet on a node (verdict, sticky bits, fail-log
-entries, lists and held state) is complete by the 32nd cycle after the cycle in
-which its trailer is in the node's hop register. This covers the compare
-pipeline and 16 log entries at one a cycle with margin. A STATUS header that
-reaches the node 32 cycles or more after the trailer of the last STREAM packet
-therefore reports every result of that packet. The ``results_pending`` bit of
-the node status word is set while any result of a packet awaits its verdict or
-the log queue is not empty, so a frame that follows more closely shows that it
-is incomplete. This departs from Enif-PSN architecture, section Data ring,
-which lets a STATUS frame follow a STREAM packet directly, because the verdict
-of the last shifts can be applied after the frame has passed.
+Let T be the cycle in which the trailer of a STREAM packet is in the node's hop
+register and P the cycle of the pulse of the packet's last shift. Every effect
+of the packet on the node (verdict, sticky bits, fail-log entries, lists and
+held state) is complete by its settle time, which is cycle T+32 or cycle P+31,
+whichever is later. This covers the compare pipeline and 16 log entries at one
+a cycle with margin. P is at most T+1 unless the last shift is held through a
+capture window (see Shifts), so the settle time is T+32 for a tester that keeps
+the minimum capture gap. A STATUS header that reaches the node at or after the
+settle time of the last STREAM packet reports every result of that packet. This
+departs from Enif-PSN architecture, section Data ring, which lets a STATUS
+frame follow a STREAM packet directly, because the verdict of the last shifts
+can be applied after the frame has passed.
+
+The ``results_pending`` bit of the node status word is set while any result of
+a packet awaits its verdict or the log queue is not empty, so a frame that
+follows more closely shows that it is incomplete. While a pattern awaits its
+next segment, its compared shifts that failed await their verdict, so the bit
+stays set when at least one of them failed and is clear otherwise.
 
 Status frames
 =============
@@ -964,7 +1015,7 @@ Node status word
      - The session of the last accepted MBIST packet has ended.
    * - 18
      - ``mbist_fail``
-     - A memory test produced a fail record.
+     - A memory test completed with a fail record.
    * - 19
      - ``unrepairable``
      - An unrepairable flag of the node is set.
@@ -1037,18 +1088,22 @@ from 1 to 16. Words that a table does not list are zero.
        second word has the pattern index in bits 11:0.
    * - 4
      - 1
-     - MBIST state. Lanes requested in bits 2:0, lanes granted in bits 5:3,
-       busy in bit 6, done in bit 7, fail in bit 8, last command error code in
-       bits 12:9, command error count (saturating at 255) in bits 23:16.
+     - MBIST state. Lanes requested in bits 2:0 (the request that the node
+       sent), lanes granted in bits 5:3 (the grant that it took), busy in bit
+       6, done in bit 7, fail in bit 8, last command error code in bits 12:9,
+       command error count (saturating at 255) in bits 23:16. The lane counts
+       stay after the session and clear when the next MBIST packet is
+       accepted.
    * - 4
      - 2
      - Memory select mask of the last accepted MBIST packet.
    * - 4
      - 3
-     - Tested mask. Bit m is set when memory m completed a test.
+     - Tested mask. Bit m is set when a test of memory m completed.
    * - 4
      - 4
-     - Failed mask. Bit m is set when memory m produced a fail record.
+     - Failed mask. Bit m is set when a test of memory m completed with a
+       fail record.
    * - 4
      - 5
      - Memory fail-log entry count in bits 4:0, memory fail-log overflow count
@@ -1119,7 +1174,7 @@ A memory fail-log entry is two words.
      - First failing physical column.
    * - second
      - 15:8
-     - Second failing physical column.
+     - Second failing physical column, zero when its valid bit is low.
    * - second
      - 27:16
      - Word address.
@@ -1145,7 +1200,7 @@ is zero.
    * - rows
      - 31
      - Result store only. The last test of the memory failed and ended
-       repairable.
+       repairable. Zero in the repair registers.
    * - columns
      - 7:0, 9, 10
      - Slot 2 (column 0) address, enable, fused.
@@ -1154,7 +1209,8 @@ is zero.
      - Slot 3 (column 1) address, enable, fused.
    * - columns
      - 31
-     - Unrepairable flag of the memory.
+     - Unrepairable flag of the memory, in the repair registers and in the
+       result store.
 
 Controller frame
 ----------------
@@ -1256,24 +1312,45 @@ chosen. March C- is the six elements ⇕(w0), ⇑(r0,w1), ⇑(r1,w0), ⇓(r0,w1)
 A node accepts an MBIST packet with a good trailer when its fields are legal
 (every code defined, every count in range and reserved bits zero) and no scan
 pattern, capture sequence, MBIST session or repair action is in progress.
-Otherwise the packet is refused with a command error code (see Errors), and the
-node state does not change. Acceptance sets ``mbist_busy`` and clears
-``mbist_done``.
+Otherwise the packet is refused with a command error code (see Node errors),
+and the node state does not change. Acceptance sets ``mbist_busy`` and clears
+``mbist_done``, the lanes requested and the lanes granted on page 4.
+
+The node delivers each word of a packet that it takes to its partition in the
+cycle before its hop register holds the word. The timing of memory tests and
+REPAIR actions counts from that delivery, so the cycle of a trailer in this
+section and in section Repair is the cycle in which the trailer is delivered.
+The session is in progress from the cycle of its accepting trailer.
 
 Test sequence
 -------------
 
 The selected memories with valid descriptors are tested. When there are none,
-the session ends at once. Otherwise the node requests a session with
+the node raises no request, ``mbist_busy`` is high for one cycle and
+``mbist_done`` is then set. Otherwise the node requests a session with
 ``min(lanes, selected memories)`` lanes from the scheduler. With g lanes
 granted, lanes 0 to g-1 each take the next untested selected memory in order of
-increasing memory number whenever they are free, and the session ends when
-every selected memory has completed.
+increasing memory number whenever they are free, and lanes that become free in
+the same cycle take their memories in lane order. The session ends when every
+selected memory has completed.
+
+The lanes start two cycles after the grant first appears, and each lane runs
+its memories back to back at one operation a cycle. Let a lane start a memory
+in cycle s, and let T be the number of operations of the memory's test over
+all its backgrounds and elements. Operation k of the test (k from 0 to T-1) is
+on the memory's ``mem_req`` in cycle s+3+k, and the lane starts its next
+memory in cycle s+9+T. Exactly 9 cycles without an operation of the lane
+therefore lie between the last operation of one memory and the first operation
+of the next.
 
 A memory test runs the algorithm once for each selected background, in order of
 increasing background bit. Each element visits every address in the element's
 direction and applies its operations to that address in order. The engine
-starts one operation a cycle, on both single- and two-port memories.
+starts one operation a cycle on both single- and two-port memories and never
+raises ``rd_en`` and ``wr_en`` in the same cycle. It does not read the
+``two_port`` field. Reads use ``rd_en`` and ``rd_addr`` and writes use
+``wr_en``, ``wr_addr`` and ``wr_data``, so a two-port memory gets its reads on
+its read port and its writes on its write port.
 
 A memory of 2^a words with column mux 2^c has 2^(a-c) physical rows and ``width
 × 2^c`` physical columns. Address A lies in physical row ``A >> c``, and its
@@ -1309,26 +1386,43 @@ Collar and memory fail log
 --------------------------
 
 Each lane's collar compares every read word below the data width with the
-expected word at a fixed latency and sends one fail record a cycle to its BIRA.
-A record holds the physical row of the address, the lowest two failing physical
-columns with their valid bits, and a flag for three or more failing bits. The
+expected word and sends one fail record a cycle to its BIRA. A record holds the
+physical row of the address, the lowest two failing physical columns with their
+valid bits, and a flag for three or more failing bits. The second column is
+zero when its valid bit is low, in the record and in the memory fail log. The
 same records go to the node's memory fail log, which takes the records of one
 cycle in lane order while it has room and counts the others in its overflow
 count.
 
-A memory's test completes when all its backgrounds have run. It then sets the
-memory's bit in the tested mask, and a memory with at least one fail record
-sets its bit in the failed mask and sets ``mbist_fail``.
+The collar latency is 4 cycles. The record of a read that the memory samples at
+edge e is sent in cycle e+4, which is cycle s+8+k for operation k of a memory
+that its lane started in cycle s. The lane's done pulse for the memory comes in
+the cycle after the memory's last record, in cycle s+8+T.
+
+A memory's test completes with its done pulse, when all its backgrounds have
+run. It then sets the memory's bit in the tested mask, and a memory with at
+least one fail record sets its bit in the failed mask and sets ``mbist_fail``.
+A memory whose test is stopped sets neither, even when some of its records are
+in the memory fail log. The tested and failed masks, ``mbist_fail`` and the
+memory fail log build up across sessions until REPAIR action 3 or a reset
+clears them.
 
 Test scheduler
 --------------
 
 Each node has a 3-bit request to the scheduler and a 3-bit grant from it, each
-holding a lane count with 0 meaning none. A node raises its request when it
-starts a session and holds it until its engine has stopped, and then lowers it
-to 0. The grant holds the granted lane count, ``min(request, cap)``, until the
-request falls, and drops to 0 in the next cycle, which frees its lanes. A node
-raises a new request only while its grant is 0.
+holding a lane count with 0 meaning none. A node raises its request two cycles
+after the accepting trailer, or later once its grant is 0, and holds it until
+its engine has stopped. It lowers the request to 0 two cycles after the last
+done pulse of the session. The grant holds the granted lane count,
+``min(request, cap)``, until the request falls, and drops to 0 in the next
+cycle, which frees its lanes. A node raises a new request only while its grant
+is 0.
+
+The session ends when the BIRA of every lane has stored its last result. The
+engine reads the BIRAs from three cycles after the last done pulse, so
+``mbist_busy`` falls and ``mbist_done`` is set four or more cycles after that
+done pulse.
 
 The scheduler keeps a round-robin pointer to a node. In each cycle it looks at
 the first node at or after the pointer, in ring order with wrap-around, that
@@ -1340,10 +1434,25 @@ clipped. At most one grant is given a cycle. The cap is register ``BIST_CAP``,
 where a value of 0 acts as 1. Lowering the cap takes no grant back, and the new
 value applies to later grants.
 
+A request that the scheduler sees in cycle n can hold its grant in cycle n+1.
+The pointer moves only with a grant. The scheduler status word
+(``BIST_STATUS``) shows the grants, requests and pointer of the cycle in which
+it is read. The BIST idle event is a one-cycle pulse in the first cycle in
+which no node holds a grant after a cycle in which one did.
+
 A node that is disabled or powers off stops its engine and lowers its request,
 and the lanes come back only then, so the chip never runs more memories at once
 than the cap. A session stopped by a disable leaves the memories that had not
 completed untested, discards their BIRA results and records command error 7.
+
+A disable stops the session from the cycle of the accepting trailer up to and
+including the cycle of the last done pulse, whether the node is still counting
+its memories, waiting for its grant or testing. A later disable does not stop
+it and records no error. Let the engine first see the disable in cycle t. The
+records, done pulses and request of cycle t and earlier count. In cycle t+1 the
+request falls, the lanes abort and command error 7 is recorded. A memory whose
+done pulse came in cycle t or earlier keeps its result, and only the memories
+still in test lose theirs.
 
 Repair
 ======
@@ -1385,6 +1494,12 @@ A fused bit is set only by a merge from the fuses. A merge writes one slot
 of two writes to one slot stands. Because the higher slot wins for the same
 address, the newest repair of a row or column takes effect.
 
+Writes that reach one memory's repair register in the same cycle apply in this
+order: REPAIR action 2, the clear of the fused slots (``REPAIR_CLEAR``), the
+merge, and soft repair. A slot that several of them touch therefore holds the
+last one's value. An unrepairable flag that a BIRA result sets in the cycle of
+an action 2 stays set.
+
 BIRA
 ----
 
@@ -1397,6 +1512,16 @@ them. The row slots that are not taken are the free row spares, and likewise
 for columns. Allocation always takes the lowest free slot of the needed kind
 (slot 0 before 1 and slot 2 before 3).
 
+Because the higher slot wins for one address, a new repair of a row that an
+enabled row slot already holds must take a free row slot with a higher index
+than the enabled slot. When no such slot is free, the row is not repairable by
+a row spare in this test, although column spares can still cover its fails.
+Columns follow the same rule. With two slots of each kind, only the address of
+an enabled slot 1 (or 3) is affected, and only while slot 0 (or 2) is free,
+because an enabled slot 0 (or 2) can leave only the slot above it free. The
+BIRA records these addresses when the test starts. Pending slots are not
+affected and still cover new fails.
+
 The BIRA takes one fail record a cycle without pausing the test and handles it
 as follows:
 
@@ -1407,7 +1532,9 @@ as follows:
    column spare allocated in this test or a pending column slot, or when the
    fail CAM already holds it. When the distinct failing columns of the row,
    counting CAM entries and the remaining cells, exceed the free column
-   spares, the row becomes must-repair.
+   spares, the row becomes must-repair. This check runs for every record that
+   reaches this step, even when all its cells were dropped, and a column that
+   a record names twice counts once.
 4. For each remaining cell, in column order, when the distinct failing rows
    of its column, counting CAM entries and this cell, exceed the free row
    spares, the column becomes must-repair.
@@ -1415,18 +1542,37 @@ as follows:
 
 A must-repair row or column takes a spare at once and removes the CAM entries
 and the cells of the record that it covers. A must-repair without a free spare
-of its kind, or a ninth CAM entry, makes the memory unrepairable, and the BIRA
-ignores its later records.
+of its kind, a must-repair of an address that is not repairable in its kind, or
+a ninth CAM entry makes the memory unrepairable, and the BIRA ignores its later
+records.
 
 When the memory's test completes, the final allocation covers the CAM entries
 with the remaining free spares. It tries every order of the free spares, in
 lexicographic priority with a row before a column (for two rows and two columns
 the six orders RRCC, RCRC, RCCR, CRRC, CRCR, CCRR). Each order walks the CAM in
 arrival order and covers the first uncovered entry with its next spare, a row
-spare covering the entry's row and a column spare its column. The first order
-that covers every entry is used, and the spares that it uses take the lowest
-free slots in the order of use. When no order covers every entry, the memory is
-unrepairable. The search is exhaustive over the CAM.
+spare covering the entry's row and a column spare its column. An order fails
+when that spare is of a kind in which the entry's address is not repairable,
+and another order can still cover the entry with the other kind. The first
+order that covers every entry is used, and the spares that it uses take the
+lowest free slots in the order of use. When no order covers every entry, the
+memory is unrepairable. The search is exhaustive over the CAM.
+
+The BIRA delivers the result of a memory to the result store in cycle d+5 when
+the memory's done pulse comes in cycle d. It takes the start of the lane's next
+memory in cycle d+1, so one result can be in flight while the next memory's
+records arrive, and it also accepts a done pulse in the same cycle as the
+memory's last record. A session never tests a memory again while its result is
+in flight. The BIRA counts as busy from the cycle after a start until its
+result has left, cycle d+5 included.
+
+When a session stops, the engine sends its lanes' BIRAs an abort. A BIRA
+discards only the test in progress, and a result whose done pulse has passed is
+still delivered. An abort in the same cycle as a done pulse is ignored.
+
+A test without a fail record also delivers a result, which is neither failed
+nor repairable. A result is unrepairable only when the test failed and did not
+end repairable.
 
 Result store
 ------------
@@ -1436,9 +1582,13 @@ end of a memory's test, a result that is repairable adds its new slots to the
 entry as pending slots, and an unrepairable result sets the memory's
 unrepairable flag and adds nothing, so nothing partial can be burned for it.
 The entry's repairable bit is set when the test failed and ended repairable,
-and cleared otherwise. The entries gather slots across tests until a burn, a
-soft repair or a clear removes them. A partition power-off loses the result
-store, and ``results_lost`` reports it.
+and cleared otherwise, so a test without a fail clears it and keeps the
+pending slots. The entries gather slots across tests until a burn, a soft
+repair or a clear removes them. Soft repair and ``STORE_REMOVE`` leave the
+repairable bit alone. A removed or cleared slot reads back as zero, address
+included. A result that arrives in the same cycle as a clear or a removal is
+applied after it. A partition power-off loses the result store, and
+``results_lost`` reports it.
 
 The unrepairable flag is kept in the always-on part beside the repair register,
 and only REPAIR action 2 and a core reset clear it. This departs from Enif-PSN
@@ -1479,13 +1629,30 @@ same actions from APB.
      - Clears the sticky fail bits, the scan fail log and its overflow count,
        the invalid and unobserved lists, ``capture_overrun``,
        ``stream_error``, the memory fail log and its overflow count, the
-       tested and failed masks, ``mbist_fail`` and ``mbist_done``.
+       tested and failed masks, ``mbist_fail`` and ``mbist_done``. The last
+       command error code and the command error count stay.
+
+A request for an action that the node accepts in cycle t runs as a one-cycle
+action in cycle t+1, and the action is in progress in that cycle only. A
+REPAIR trailer and an APB write of ``ACTION`` are both requests.
 
 A node refuses an action while an MBIST session or another action is in
 progress, and refuses codes 4 to 15 and a reserved bit that is set. A refusal
-records a command error code. Action 3 acts on state whose verdict is known, so
-it must follow the last STREAM trailer by the settle time given in Settling and
-results_pending.
+records a command error code. When several reasons hold, the first in this
+order gives the code: an MBIST session in progress (2), another action in
+progress (4), a code of 4 to 15 or a reserved bit set (6), and soft repair in a
+build without BIRA (5). Code 0 is refused under the same rules. A request in
+cycle t+1 after an accepted request is therefore refused with code 4. An APB
+request in the cycle of an MBIST trailer with a good CRC is refused with code
+2, whether or not the node accepts the MBIST packet.
+
+A REPAIR trailer and an APB ``ACTION`` write that reach a node in the same
+cycle are handled packet first. The APB write is refused with code 4, or with
+code 2 during a session, even when the packet is itself refused. When both are
+refused, both refusals are recorded, one a cycle, the packet's first.
+
+Action 3 acts on state whose verdict is known, so it must follow the last
+STREAM trailer by the settle time given in Settling and results_pending.
 
 Fuses and repair commands
 =========================
@@ -1495,7 +1662,7 @@ Fuse array
 
 Every word of the eFuse array reads as zero before programming. A bit can only
 be blown from 0 to 1. Each burn appends one block of a header word and its
-record words. A header word of zero marks the end of the used array.
+record words.
 
 .. list-table::
    :header-rows: 1
@@ -1512,11 +1679,40 @@ record words. A header word of zero marks the end of the used array.
    * - 31
      - Done. Blown last, after every word of the block read back correctly.
 
-A non-zero header whose bits 15:8 do not hold the complement of bits 7:0, or
-whose bits 30:16 are not zero, cannot be walked past. The complement detects a
-length bit that failed to blow, which would otherwise send the loader into the
-middle of the block. This refines Enif-PSN architecture, section Memory test
-and repair.
+The loader and the burn sort every header word into one of four kinds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Kind
+     - Header word
+     - Words walked over
+   * - end
+     - Zero.
+     - None, the used array ends here.
+   * - block
+     - Bits 15:8 hold the complement of bits 7:0, bits 30:16 are zero, and the
+       block ends at or before word 255.
+     - The header and its record words.
+   * - cut
+     - Bits 15:8 do not hold the complement of bits 7:0, and bits 31:16 are
+       zero.
+     - The header only.
+   * - bad
+     - Any other non-zero word.
+     - None, the walk cannot go past it.
+
+A burn programs the header completely, and reads it back, before it programs
+any record word. A header that a core reset cut short, or in which a bit
+failed to blow, therefore has only unprogrammed words behind it. Its blown
+bits are a proper subset of the bits of a block header, and no such subset
+holds the complement of its own length, so it is a cut header or, when no bit
+had blown yet, an end. The complement thus keeps the loader from trusting a
+length with a missing bit, and a cut header costs one word of the array. A bad
+header holds a bit that no burn programs at that point, such as a done bit
+beside a wrong complement, so its length cannot be trusted at all. This
+refines Enif-PSN architecture, section Memory test and repair.
 
 The record words form one bit stream, in which stream bit b is bit ``b mod 32``
 of record word ``b / 32``. Records follow one another without gaps, and the
@@ -1555,7 +1751,8 @@ order.
 The first 15 bits of a record form ``enf_fuse_record_head_t``. A record
 therefore takes 16 bits plus 9 for each row slot and 8 for each column slot. A
 slot mask of zero, or fewer than 16 bits left in the block, ends the block's
-records.
+records, and the block's remaining words are not read. A record that needs more
+bits than its block has left counts as a record with bad parity.
 
 Fuse load
 ---------
@@ -1565,21 +1762,27 @@ reads each block header. A block with its done bit is read word by word, its
 records are parsed as the bits arrive, and each slot of a record goes to its
 node as a repair-slot merge with the fused bit set, so later blocks add to
 earlier ones. A block without its done bit is skipped by its length without
-being read. Records for a node at or above ``NODE_COUNT`` are ignored. The walk
-ends at a zero header or after word 255, and the word after the last block is
-the end of the array.
+being read, and a cut header is skipped as one word. Records for a node at or
+above ``NODE_COUNT`` are ignored. The walk ends at a zero header or after word
+255, and the word after the last block or cut header is the end of the array.
 
 A record with bad parity stops the merges with ``load_error``, and the slots
 already merged stay. The walk goes on over the block headers so that the end of
-the array is known. A header that cannot be walked past stops the load with
-``header_error``, and burns are refused until a later load finds no such
-header.
+the array is known. A bad header stops the load with ``header_error``, the end
+of the array is then the address of that header, and burns are refused until a
+later load finds no bad header.
 
 With a read latency of at most 12 cycles and one read in flight, a full array
 takes at most 256 × 13 cycles plus the parse and control-ring tail, so the load
 is complete, with every merge applied to its repair register, within 4,096
-cycles of the core leaving reset. Register ``FUSE_LOAD_CYCLES`` reports the
-cycles that the last load took.
+cycles of the core leaving reset.
+
+Register ``FUSE_LOAD_CYCLES`` gives the length of the last load. It counts from
+the load's start to the cycle in which the control-ring answer of the load's
+last merge returns. The load after reset starts in the first cycle in which the
+core logic is out of reset (see Core reset), and a run-time load starts when
+command 3 starts, so its count includes the clear broadcast. The register is
+loaded when the load ends, in the cycle in which ``load_done`` is set.
 
 Command queue
 -------------
@@ -1615,48 +1818,110 @@ Repair commands come from CTRL packets and from register ``COMMAND``.
 Commands 1 to 4 are repair commands. They wait in a queue of four, in order of
 arrival, and the fuse load after reset counts as a repair command that runs
 ahead of them. A repair command starts when every earlier command has finished
-and no MBIST session holds a grant. While a repair command is queued or running
-the scheduler grants no session. Enif-PSN architecture, section Memory test and
-repair, does not order these commands against MBIST. They are ordered here
-because a burn, a load or a soft repair that ran during a test would change
-slots that the BIRA has counted as taken or free. A repair command that finds
-the queue full is dropped and counted as a queue overflow, and codes 6 to 15
-(or a set reserved bit in a CTRL payload) are counted as undefined commands.
-Command 5 does not enter the queue.
+and no MBIST session has held a grant in the last eight cycles. Let g be the
+last cycle in which a node held a grant. A command that waits behind no running
+command then starts in cycle g+9. With the last done pulse of a session in
+cycle d, the grant is held up to cycle d+2, the last BIRA result is delivered
+in cycle d+5, and the session ends, with ``mbist_busy`` falling, once that
+result is stored (see Test scheduler and BIRA). A command therefore starts in
+cycle d+11 or later, and its first access finds the session over and every
+result stored. While a repair command is queued or running the scheduler grants
+no session. Enif-PSN architecture, section Memory test and repair, does not
+order these commands against MBIST. They are ordered here because a burn, a
+load or a soft repair that ran during a test would change slots that the BIRA
+has counted as taken or free.
+
+The queue level counts waiting commands only, so four commands can wait while
+a fifth runs. A repair command that finds four waiting is dropped and counted
+as a queue overflow. An arriving command sees the level from before any start
+in that cycle, so it is dropped even when the oldest waiting command starts in
+the same cycle. Codes 0 and 5 are neither queued nor counted, and codes 6 to 15
+are counted as undefined commands. A CTRL payload with a reserved bit set
+counts as an undefined command whatever its code, and a code 5 with a reserved
+bit set does not clear the errors.
 
 Analyze and burn
 ----------------
 
-Analyze reads the result store entries, the repair registers and the
-unrepairable flags of every node over the control ring. A node that answers
-with an error is skipped and counted. A memory needs repair when it has no
-unrepairable flag and has slots not yet fused, which are the pending slots of
-its result store entry and the enabled unfused slots of its repair register.
-Its record holds all of them. Analyze reports the memories that need repair,
-the unrepairable memories, the record bits, the words that the block would take
-(one header word plus the record words, or 0 when there is nothing to burn) and
-the free words after the end of the array.
+Analyze reads the result store entries and the repair registers of every node
+over the control ring, and takes each memory's unrepairable flag from bit 31 of
+its columns word. A node that answers any access with an error is skipped whole
+and counted, and ``node_error`` is set, so the command ends with the command
+error interrupt. A memory needs repair when it has no unrepairable flag and has
+slots not yet fused, which are the pending slots of its result store entry and
+the enabled unfused slots of its repair register. Its record holds all of them,
+and a slot that is both pending and enabled but unfused takes the pending
+address. Analyze reports the memories that need repair, the unrepairable
+memories, the record bits, the words that the block would take (one header word
+plus the record words, or 0 when there is nothing to burn, saturating at 511)
+and the free words, which are 256 less the end of the array at the time of the
+analyze.
 
 A burn writes one block at the end of the array, with a record for every memory
-that needs repair, in order of node and then memory. It writes nothing when
-there is nothing to burn, when the block does not fit (the end of the array
-plus the block's words exceeds 256), or when a header cannot be walked past. It
-programs the header word with its length and complement and the done bit clear,
-then the record words in address order. It reads each word back after
-programming it and compares it with the intended word. Last it programs the
-done bit and reads the header back. A mismatch stops the burn with
-``burn_error``, and the done bit is then never blown, so the loader skips the
-block. The end of the array moves past the block in either case.
+that needs repair, in order of node and then memory. The records are those that
+the burn's own analyze step found, kept in a 256-word RAM until they are
+programmed. The burn programs the header word with its length and complement and
+the done bit clear, then the record words in address order. It reads each word
+back after programming it and compares it with the intended word. Last it
+programs the done bit and reads the header back. A mismatch stops the burn with
+``burn_error``, and the done bit is then never blown.
 
-After a burn verifies, every burned slot is merged into its repair register
-with its address and fused bit set, and only then is it removed from the result
-store (node register ``STORE_REMOVE``). A burned slot can thus never look free
-to a later test. This orders the step that Enif-PSN architecture, section
-Memory test and repair, gives as marking the slots fused.
+A burn writes nothing when there is nothing to burn, when the block does not
+fit (the end of the array plus the block's words exceeds 256), or while
+``header_error`` is set. In the last case ``burn_done`` stays clear, and the
+command ends with the command error interrupt.
+
+After the programming, whether it verified or not, the distributor walks the
+new block's header through the load path, as a load would, and the end of the
+array moves to where that walk ends. A mismatch in a record word or the done
+bit thus moves it past the block, and a mismatch in the header word one word
+past the header. A bad header found by this walk sets ``header_error``. A
+block that verified has its done bit, so its records are read back from the
+fuses and every burned slot is merged into its repair register with its
+address and fused bit set. After a record's merges the distributor removes the
+record's slots from the result store with ``STORE_REMOVE``, using the record's
+whole slot mask, and removing a slot that was not pending has no effect. A
+burned slot can thus never look free to a later test. This orders the step
+that Enif-PSN architecture, section Memory test and repair, gives as marking
+the slots fused.
+
+A core reset can cut a burn short at any point. The load after the reset finds
+the block in one of the states below, and the next burn starts at the end of
+the array that this load finds. None of the states gives ``header_error``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Reset during
+     - Header word found by the load
+     - End of the array
+   * - the analyze step
+     - End
+     - The block's address
+   * - the header's pulses
+     - Cut, or end when no bit has blown
+     - One word past the block's address, or the address
+   * - the header's read-back, the record words and their read-backs
+     - Block without its done bit
+     - Past the block
+   * - the done bit pulse
+     - Block with or without its done bit
+     - Past the block
+   * - the last read-back or the merges
+     - Block with its done bit, merged by the load
+     - Past the block
 
 A run-time load (command 3) first broadcasts a clear of every fused slot (node
 register ``REPAIR_CLEAR``) and then walks the array as after reset. Unfused
 slots and unrepairable flags stay, so the load loses no soft repair.
+
+Command 4 writes ``ACTION`` of every node with one broadcast. A node whose
+partition is off answers it with the error bit, which sets ``node_error``. A
+node that refuses the action, such as one whose accepted MBIST session still
+waits for its grant, records the refusal in its own command error (code 2) and
+answers without the error bit. Its pending slots then stay, and ``node_error``
+stays clear.
 
 eFuse macro interface
 ---------------------
@@ -1667,7 +1932,8 @@ answers with ``fuse_read_valid`` high for one cycle and the word on
 most one read in flight. A program pulse is ``fuse_program_en`` high for the
 number of cycles in ``FUSE_PULSE``, with ``fuse_addr`` and ``fuse_bit`` stable
 throughout, followed by at least one cycle low. The model blows the bit at the
-end of the pulse unless the testbench has marked it as stuck. Reads and pulses
+end of the pulse unless the testbench has marked it as stuck. A pulse cut short
+by a core reset may leave its bit blown or not. Reads and pulses
 never overlap, each pulse blows one bit, and every programmed word is read back
 before the next word is programmed.
 
@@ -1680,11 +1946,22 @@ Control ring
 The control ring is internal to the block. It carries ``enf_ctrl_word_t`` with
 one register per node and returns to its master at the head. Its operations are
 read, write, broadcast write (every node, node number ignored) and repair-slot
-merge. Accesses complete in order, and one can start every cycle. Every access
-returns an error bit, and a read also returns data. The error bit of a
-broadcast is set when any node answered with an error. A merge carries the slot
-in address bits 6:5 and the memory in bits 4:0, and the slot's address, enable
-and fused bit in data bits 8:0, 9 and 10.
+merge. Accesses complete in order, and one can start every cycle. An access
+that the master accepts in cycle c returns to it as a response in cycle
+c + ``NODE_COUNT`` + 2. Every access returns an error bit, and a read also
+returns data.
+
+The node that an access addresses sets the access's response bit, and so does
+every node for a broadcast. An access that returns with the response bit clear
+was answered by no node and completes with an error. The error bit of a
+broadcast is set when any node answered with an error. Writes, broadcasts and
+merges return their data unchanged, and only a read replaces the data at the
+addressed node. An access answered with the error bit returns data zero.
+
+A merge is addressed by the node number. It carries the slot in address bits
+6:5 and the memory in bits 4:0, and the slot's address, enable and fused bit in
+data bits 8:0, 9 and 10. A column slot takes its address from data bits 7:0.
+A merge always answers without an error, also while the partition is off.
 
 The APB bridge and the fuse and repair distributor share the master. The
 distributor starts at most one access every other cycle. When both have an
@@ -1747,23 +2024,25 @@ zero.
      - ``CFG_STAGE0`` to ``CFG_STAGE2``
      - part
      - RW
-     - Staged CFG W0 to W2. Reset 0.
+     - Staged CFG W0 to W2. Reset 0, and cleared by a partition power-off.
    * - 0x0B
      - ``CFG_COMMIT``
      - part
      - WO
-     - Writing bit 0 as 1 commits the staged configuration.
+     - Writing bit 0 as 1 commits the staged configuration. A write with
+       bit 0 at 0 does nothing.
    * - 0x0C
      - ``ACTION``
      - part
      - WO
-     - Bits 3:0 start a REPAIR action.
+     - Bits 3:0 start a REPAIR action. Any set bit in 31:4 is a reserved
+       bit (see REPAIR actions).
    * - 0x0D
      - ``STORE_REMOVE``
      - part
      - WO
      - Removes the pending slots in the mask of bits 11:8 from the result
-       store entry of memory bits 4:0.
+       store entry of memory bits 4:0. The other bits are ignored.
    * - 0x10 to 0x1F
      - ``PAGE``
      - part
@@ -1775,8 +2054,8 @@ zero.
      - on
      - RO
      - Repair registers. Memory m has its rows word at 0x40+2m and its
-       columns word at 0x41+2m, in the repair word pair format. Bit 31 of the
-       columns word is the unrepairable flag.
+       columns word at 0x41+2m, in the repair word pair format. Word 0x40+j
+       equals word (j mod 16)+1 of page 8+j/16, with integer division.
 
 APB registers
 =============
@@ -1787,14 +2066,26 @@ selects a block register, and with bit 15 high it selects node register
 1:0 of the address, ``apb_pstrb`` and ``apb_pprot`` are ignored, and every
 write writes all 32 bits.
 
-Block registers complete without wait states. An address in the block space
-that the table does not list completes with ``apb_pslverr`` high and read data
-zero. A node-window access to a node at or above ``NODE_COUNT`` completes at
-once with ``apb_pslverr`` high. Any other node-window access holds
-``apb_pready`` low until its control-ring access returns, which takes at most
-``NODE_COUNT`` + 8 cycles from its first access cycle while the distributor
-starts no access, and ``apb_pslverr`` then reflects the error bit. A read of
-register ``PAGE`` uses the page in register ``NODE_PAGE``.
+Block registers complete without wait states, and a read returns the current
+value. Writes to read-only registers are ignored without an error, and
+write-only registers read as zero. An address in the block space that the table
+does not list completes with ``apb_pslverr`` high and read data zero and has no
+effect.
+
+A node-window access to a node at or above ``NODE_COUNT`` completes at once
+with ``apb_pslverr`` high. Any other node-window access enters the control ring
+in the cycle after its first access cycle and holds ``apb_pready`` low until
+its response returns, and ``apb_pslverr`` then reflects the error bit. With the
+first access cycle a, ``apb_pready`` is high in cycle a + ``NODE_COUNT`` + 3,
+so the transfer takes ``NODE_COUNT`` + 5 cycles with its setup cycle. It takes
+one cycle more when a distributor access enters the control ring in the same
+cycle. Every node-window read carries the page in register ``NODE_PAGE`` in
+data bits 3:0, and only register ``PAGE`` uses it.
+
+A write of ``ERROR_CLEAR`` or ``COMMAND`` that completes at edge w acts as a
+one-cycle pulse in cycle w. Every ``COMMAND`` write passes its code to the
+command queue, which ignores code 5, and code 5 also clears the ingress error
+counters and the last error in that cycle.
 
 Block register map
 ------------------
@@ -1977,7 +2268,7 @@ bits wide and saturate, and so are the command error counters.
      - The last load met a record with bad parity.
    * - 11
      - ``header_error``
-     - The last load met a header that cannot be walked past.
+     - The last load, or the walk after the last burn, met a bad header.
    * - 12
      - busy
      - A repair command or the load after reset is running.
@@ -1992,7 +2283,7 @@ bits wide and saturate, and so are the command error counters.
      - The last burn was refused because its block did not fit.
    * - 16
      - ``bira_absent``
-     - The build has no BIRA.
+     - The build has no BIRA. The bit is 1 in every cycle of such a build.
    * - 17
      - ``node_error``
      - A control-ring access of the last command answered with an error.
@@ -2001,10 +2292,11 @@ bits wide and saturate, and so are the command error counters.
      - Repair commands waiting, 0 to 4.
    * - 24:21
      - command
-     - Code of the running or last command.
+     - Code of the running or last command, 3 for the load after reset.
 
 The load bits clear when a load starts, and bits 13 to 15 when a burn starts.
-Bit 17 clears when any repair command starts.
+Bit 17 clears when any repair command starts. Busy is low for one cycle between
+two queued commands.
 
 .. list-table::
    :header-rows: 1
@@ -2032,8 +2324,14 @@ Bit 17 clears when any repair command starts.
 Interrupts
 ----------
 
-``irq`` is high while any bit of ``IRQ_STATUS`` and the same bit of
-``IRQ_ENABLE`` are both set, one cycle after the status changes.
+``irq`` is a register. It is high in the cycle after any cycle in which a bit
+of ``IRQ_STATUS`` and the same bit of ``IRQ_ENABLE`` are both set, so it
+follows a change of the status or of the enables by one cycle. An event bit is
+set at the edge that ends the cycle of its event pulse. The ingress error event
+is a one-cycle pulse in the cycle in which the error counters first show the
+error. The node interrupt lines are registered once at the head, and that
+register feeds ``NODE_IRQ0``, ``NODE_IRQ1`` and bit 1, so a line that rises in
+cycle n shows there in cycle n+1.
 
 .. list-table::
    :header-rows: 1
@@ -2058,11 +2356,14 @@ Interrupts
        undefined command arrives.
    * - 4
      - BIST idle
-     - the number of sessions falls to zero.
+     - the number of sessions falls to zero (see Test scheduler).
 
 A node's interrupt line is high while any bit of its ``IRQ_STATUS`` and the
-same bit of its ``IRQ_ENABLE`` are both set. The node bits are set when the
-named status flag rises or the named event occurs.
+same bit of its ``IRQ_ENABLE`` are both set, and it rises one cycle after the
+status bit. A node bit is set when the named status flag changes from 0 to 1
+or the named event occurs. A second refused configuration while
+``config_error`` is already set therefore raises nothing. The partition flags
+drop during a power-off, so a power-up sets only bit 8 (``results_lost``).
 
 .. list-table::
    :header-rows: 1
@@ -2109,8 +2410,9 @@ the falling edge of ``tck``, and ``tdo_en`` is high in Shift-IR and Shift-DR.
      - PACKET
      - 33
      - Bits 31:0 carry a packet word and bit 32 its ``last`` bit. Capture-DR
-       loads bit 0 with 1 when the FIFO has room and all other bits with 0.
-       Update-DR pushes the word into the FIFO.
+       loads bit 0 with 1 when the FIFO is not full and the core is out of
+       reset, and all other bits with 0. Update-DR pushes the word into the
+       FIFO.
    * - 0x3
      - TAPSTATUS
      - 32
@@ -2122,12 +2424,22 @@ the falling edge of ``tck``, and ``tdo_en`` is high in Shift-IR and Shift-DR.
      - 1
      - Bypass.
 
-Update-DR of PACKET is ignored while the core is in reset. A word that finds
-the FIFO full is dropped and sets the word-dropped bit, which stays set until
-Test-Logic-Reset. The FIFO crosses into the core domain, where its words are
-offered to the ingress in order. Status bits that come from the core domain are
-synchronized and can lag by a few ``tck`` periods. Packets that the TAP bridge
-sends return on ``tp_out``.
+After ``trst_n`` rises, a reset synchronizer holds the TAP in Test-Logic-Reset
+for the first two rising edges of ``tck``, so ``tms`` is first acted on at the
+third edge. Update-DR and Update-IR act on the rising edge that leaves the
+state.
+
+Update-DR of PACKET is ignored while the core is in reset and does not set the
+word-dropped bit. A word that finds the FIFO full is dropped and sets the
+word-dropped bit, which stays set until Test-Logic-Reset. A word whose
+Capture-DR loaded bit 0 with 1 is never dropped. The FIFO crosses into the core
+domain, where its words are offered to the ingress in order. The 8 words of the
+FIFO include the word that waits in the bridge's output register. A pushed word
+reaches the ingress 3 to 4 core cycles after its Update-DR. The fastest PACKET
+loop passes Capture-DR, 33 Shift-DR states, Exit1-DR, Update-DR and
+Select-DR-Scan, which sets the word rate given in Ownership. Status bits that
+come from the core domain are synchronized and can lag by a few ``tck``
+periods. Packets that the TAP bridge sends return on ``tp_out``.
 
 Errors
 ======
@@ -2195,7 +2507,8 @@ Ingress errors
 When several conditions hold for one packet, the lowest code is counted and
 recorded as the last error, and the actions of every condition apply. The last
 error keeps the code and the header of the packet concerned. A core reset, CTRL
-command 5 and register ``ERROR_CLEAR`` clear the counters and the last error.
+command 5, code 5 in register ``COMMAND`` and register ``ERROR_CLEAR`` clear
+the counters and the last error.
 
 Node errors
 -----------
@@ -2206,6 +2519,14 @@ capture overrun with ``capture_overrun``. Refused MBIST packets and REPAIR
 actions and stopped sessions record a command error code on page 4, count in
 the node's command error count and raise node interrupt bit 7.
 
+When several refusal conditions hold for one MBIST packet, the lowest code is
+recorded. The order for actions is given in REPAIR actions. Every command error
+of a cycle is counted. When a cycle has more than one, the last code is that of
+the action refusal, else that of the MBIST packet, else that of the stop. The
+errors of one cycle give one event for node interrupt bit 7, one cycle later.
+The last code and the count are cleared only by a core reset or a partition
+reset, and REPAIR action 3 leaves them.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 90
@@ -2214,6 +2535,8 @@ the node's command error count and raise node interrupt bit 7.
      - Command error
    * - 1
      - MBIST refused while a scan pattern or capture sequence is in progress.
+       A pattern is in progress while it awaits further segments, and a
+       capture sequence from its accepted CAPTURE trailer until its cycle X.
    * - 2
      - MBIST or action refused while an MBIST session is in progress.
    * - 3
@@ -2256,15 +2579,46 @@ Requests that meet
    * - APB and the distributor start a control-ring access in one cycle.
      - The distributor's access enters first and acts first at every node.
    * - Soft repair and a fuse merge write one slot in one cycle.
-     - The merge is applied first and the soft repair in the next cycle, so
-       the slot holds the soft-repair address with the fused bit clear.
-   * - REPAIR action 2 and a fuse merge on one slot.
-     - The order is free. The merged slot is fused and stays.
-   * - A clear of the fused slots and a soft repair at one node.
-     - The order is free, because they touch different slots.
+     - The merge is applied first and the soft repair after it, so the slot
+       holds the soft-repair address with the fused bit clear.
+   * - REPAIR action 2 and a fuse merge on one slot in one cycle.
+     - Action 2 acts first. The merged slot is fused and stays.
+   * - A clear of the fused slots and a fuse merge on one slot in one cycle.
+     - The clear acts first. The merged slot is fused and stays.
+   * - A clear of the fused slots and a soft repair on one slot in one cycle.
+     - The clear acts first, so the slot holds the soft repair with the fused
+       bit clear.
+   * - REPAIR action 2 and a BIRA result that sets an unrepairable flag in one
+       cycle.
+     - The flag is set.
+   * - A BIRA result and a clear (action 2), a soft repair or a
+       ``STORE_REMOVE`` of its result store entry in one cycle.
+     - The clear or removal acts first and the result is applied after it.
    * - A REPAIR packet action and an APB ``ACTION`` write at one node in one
        cycle.
-     - The packet's action runs and the APB action is refused (code 4).
+     - The packet is handled first. The APB write is refused with code 4, or
+       with code 2 during a session, even when the packet is refused. When
+       both are refused, both codes are recorded, one a cycle, the packet's
+       first.
+   * - An action request in the cycle after an accepted action request.
+     - The later request is refused with code 4.
+   * - An APB ``ACTION`` write in the cycle of an MBIST trailer with a good
+       CRC.
+     - The write is refused with code 2, even when the MBIST packet is
+       refused.
+   * - A refused action, a refused MBIST packet and a stopped session at one
+       node in one cycle.
+     - Every error is counted. The last code is the action's, else the
+       packet's, else the stop's, and interrupt bit 7 gets one event.
+   * - The engine first sees a disable in the cycle of the session's last
+       done pulse.
+     - The session stops with command error 7, and the memory of that done
+       pulse keeps its result and its tested and failed bits.
+   * - Two lanes become free in one cycle.
+     - They take the next memories in lane order.
+   * - A repair command arrives while four wait, in the cycle in which the
+       oldest starts.
+     - The arriving command is dropped and counted as a queue overflow.
    * - A CTRL packet command and an APB ``COMMAND`` write in one cycle.
      - The packet's command enters the queue first.
    * - An MBIST request while a repair command is queued or running.
@@ -2319,7 +2673,11 @@ TCK reset
 Test-Logic-Reset with BYPASS selected, empties the FIFO and clears the
 word-dropped bit. A TAP bridge packet in flight on the ring is closed with a
 bad trailer (error 9), and the TAP bridge's ownership is released in the next
-cycle without the release time. The core domain is otherwise not affected.
+cycle without the release time. The core side discards the words of the FIFO.
+Every TCK reset reaches the ingress as a one-cycle abort pulse after the
+synchronizer delay, and the ingress acts on it only while the TAP bridge owns
+the ring. One or two words can still transfer to the ingress during that delay,
+before the abort. The core domain is otherwise not affected.
 
 Partition power
 ---------------
@@ -2414,8 +2772,16 @@ Relation to the architecture
      - The unrepairable flag is always on, beside the repair register.
    * - Memory test and repair
      - Repair commands queue and hold MBIST grants, and burned slots are
-       merged before they leave the result store.
+       merged, as read back from the fuses, before they leave the result
+       store.
    * - Memory test and repair
      - A block header carries the complement of its length.
    * - Data ring
      - Nodes report a power cycle with the always-on ``results_lost`` bit.
+   * - Storage
+     - The burn keeps its records in a 256-word RAM of 8,192 bits behind the
+       RAM wrapper, because the header, programmed first, needs the length of
+       the whole record stream.
+   * - Memory test and repair
+     - A header that a core reset cut short is recognised by its complement
+       and walked over as one word, so a later load and burn go on past it.

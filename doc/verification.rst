@@ -25,21 +25,70 @@ the chains or the responses of the test cores from the kyupy pattern files,
 compare, sticky bits, the fail log, the invalid and unobserved lists, the held
 pattern, segments, capture and return mode.
 
-The model does not cover the TAP bridge, the AXI4-Stream port, MBIST, the
-memory collar, the BIRA, the fuses, the distributor, the control ring, the APB
-registers or the scheduler, because these units are not built. There is no
-exhaustive spare allocator yet.
+The model also takes the words that the TAP bridge and the AXI4-Stream port
+transfer into the ingress, follows ownership between the three ports and
+predicts the words on ``axis_out``. The memory model (``enf_mem_model.svh``)
+keeps its own copy of every memory with its faults and spare rows and columns,
+runs each accepted MBIST session over it as the engine and the collar would,
+and applies the BIRA of Enif-PSN interface specification, section BIRA, record
+by record. It holds the repair state of every memory: the repair register with
+its fused bits, the unrepairable flag and the result store entry. Every source
+writes that one copy in the order of section Repair registers: REPAIR action
+2, the clear of the fused slots, the fuse merge and soft repair. The fuse model
+(``enf_fuse_model.svh``) codes blocks and records, walks the array as the
+loader must over block, cut, bad and end headers, and keeps the command queue
+and the fuse status. Its load, burn and soft repair write the memory model's
+repair state, and a burn merges each record before it removes the record's
+slots from the result store. A repair command from a CTRL packet enters the
+queue of four, and an arriving command that finds four waiting is counted as
+an overflow. The commands wait until every session that was open when the
+first of them found the queue empty has ended, as the test reports it, and
+then run in order. The model does not time a running command, so a command
+that meets no session runs at once. It also assumes that every open session
+holds its grant, which is true while the sessions stay within the chip-wide
+cap. A session that is still open when a command changes the repair state was
+waiting for its grant, so the model tests its memories again with the new
+state. After a core reset in mid-burn the model accepts the array only when it
+holds a prefix of the burn's programming order (whole words, part of one word,
+nothing behind it, and the done bit only on a complete block), and then walks
+it as the load after reset must. The register model (``enf_reg_model.svh``)
+holds the block and node register maps with the values that software must
+read.
 
-Two parts of the model are independent implementations. Every CRC is computed
+Each candidate world also holds the test scheduler and the interrupt sources.
+An accepted MBIST session with memories raises its request two cycles after
+its trailer, and the scheduler model grants one request a cycle to the first
+requesting node at or after the round-robin pointer, within the cap and
+outside repair commands. The model learns that a session ended only when the
+test has seen it end, so it gives the grants that follow a release at that
+point, in ring order from the pointer. A grant whose choice could depend on
+that delay, because a second request was raised after the earliest cycle at
+which the block could have released a grant, leaves the pointer open until a
+grant with a single candidate sets it again. ``BIST_STATUS`` is compared in
+full while no request is outstanding, and only its pointer otherwise. The node
+interrupt bits are set from the rising edges of the model's flags, from the
+command error count and from ``results_lost``. A bit whose flag the model
+cannot know yet is left open until it rises. The BIST idle event is set when
+the last grant is released.
+
+The exhaustive spare allocator (``enf_spare_alloc.svh``) tries every
+assignment of each free row spare to a failing row, or to none, and of each
+free column spare to a failing column, or to none, without regard to the order
+in which the fails arrived. It also checks the invariant of a repairable
+result, that the new slots cover every failing cell and use only free spares.
+
+Three parts of the model are independent implementations. The spare allocator
+judges the BIRA without following its algorithm. Every CRC is computed
 by zlib's ``crc32`` through DPI-C. The captured responses of the small test
 cores come from kyupy on netlists that Yosys synthesizes from the team's own
 cores.
 
 The core netlists and their pattern files are not kept in the repository. The
 Makefile generates them at build time into the ``cores`` folder of the build
-folder, with kyupy 0.0.5 installed in a Python virtual environment there, and
-every top-level image depends on them. A simulation reads the pattern files
-from the folder given by ``+core_patterns`` (``build/cores`` by default).
+folder, with kyupy 0.0.5 installed in a Python virtual environment there.
+Every top-level image compiles the netlists in, and a simulation reads the
+pattern files from the folder given by ``+core_patterns`` (``build/cores`` by
+default).
 
 Stimulus
 ========
@@ -50,9 +99,11 @@ operations of the requirements (``cfg``, ``stream``, ``capture``, ``mbist``,
 streams also power cycles and enable changes. A positive stream is legal by
 construction. A negative stream replaces one production of a positive stream
 with a header error (one kind or several at once), a bad CRC, a stall that
-truncates the packet, or idle words inside a packet up to the stall limit. All
-stimulus enters through the test port. Each run uses a fixed seed, and the
-seed is part of the test name in the suite list.
+truncates the packet, or idle words inside a packet up to the stall limit. The
+generated streams enter through the test port. The directed tests of the
+ports, the registers and the fuses also drive the TAP, the AXI4-Stream port,
+APB and the eFuse model. Each run uses a fixed seed, and the seed is part of
+the test name in the suite list.
 
 Checking
 ========
@@ -66,10 +117,26 @@ scan tests read the further pages they need and check the scan interface of
 every node (``scan_si`` per shift, capture pulses and scan enable) against the
 order of shifts and captures in the model.
 
+The memory tests read pages 0 and 4 to 15 of the nodes they use, and a summary
+frame, after each case and compare every word with the model. The register
+and fuse tests compare every block register, the registers of every node
+through the node window, the repair registers, the fuse array and the frames
+on the test port with the model after each case, and the port tests do the
+same at their end.
+
 A mismatch is reported with its test case, the packet that caused it and the
 words that were sent. Mismatches are grouped by opcode, destination mode, error
 code and node, and only the first of each group is printed in full, so one
 fault that fails many packets shows up once.
+
+``top_axis_throughput`` sends a burst of STATUS packets through the
+AXI4-Stream port with no gap into a sink that is always ready. Every word must
+transfer on the edge after the one before and leave ``axis_out`` exactly
+``NODE_COUNT`` + 6 edges after it entered, so the port returns one word a
+cycle. The test then holds the sink off for three times the stall limit plus
+2,000 cycles. The ingress must take exactly 96 returning words, hold
+``axis_in_tready`` low inside a packet for the rest of the stall, count no
+ingress error and return every packet whole once the sink is ready.
 
 Targets
 =======
@@ -87,8 +154,186 @@ default build, in the example configuration of the requirements with compare
 on and chain models as indexed buffers. It runs for about eleven minutes and is
 therefore part of ``make targets`` rather than ``make test``.
 
-Targets 3 and 4 have no test yet, because the BIRA, the fuses and the
-distributor are not built.
+Target 3 is measured by ``bira_target3`` on the BIRA testbench (``unit_bira``).
+It draws 10,000 seeded fault maps of one to six faulty cells that the
+exhaustive spare allocator finds repairable, and 1,000 that it finds
+unrepairable, with applied and pending slots drawn at random, and sends the
+fail records of each map to one BIRA in March order. Every 397th map is first
+started and aborted part way, and one core reset falls in the middle of a test.
+A result counts as repaired only when it passes the allocator's invariant
+check. The test fails when fewer than 99 % of the repairable maps are
+repaired, when a result breaks the invariant, or when an unrepairable map is
+reported repairable, and it prints the misses grouped by map attributes.
+``bira_exact`` runs 4,000 maps on another seed and also requires every result
+to equal that of the model's BIRA.
+
+After these maps both tests draw a second set, one fifth as large, in which
+every map has an applied slot whose spare fails. In about a third of them the
+only free slot of that kind lies below the applied slot, so a new repair of
+that line cannot take effect and the line must be covered by the other kind. Its figure
+is printed beside the target figure and does not count toward target 3. The
+testbench judges every map with a second exhaustive search of its own, which
+branches on the first uncovered cell and reads each line through the repair
+register that the new slots would give, and fails when the two searches
+disagree.
+
+Target 4 is measured by ``fuse_target4`` on the fuse testbench at 64 nodes and
+by ``top_fuse_target4`` at the top. Both fill the array with one block of
+four-slot records, the most merges that fit, and answer every read after 12
+cycles. ``top_fuse_target4`` counts from the first edge that samples ``rst_n``
+high to the last change of a repair register and fails when that count or
+``FUSE_LOAD_CYCLES`` exceeds 4,096. On the fuse testbench the load of the 652
+merges ends 3,568 cycles after reset, the last merge is applied to its repair
+register 3,526 cycles after reset, and ``FUSE_LOAD_CYCLES`` reads 3,567.
+
+Test builds
+===========
+
+Top-level tests run on an eight-node build with every feature
+(``top_small``), and the reduced builds are tested at eight nodes as well.
+
+Verilator writes separate code for every instance of a large module, so a
+ring of 64 nodes came to about 1.2 GB of C++. Each top-level image therefore
+links the node as a library. The Makefile verilates ``enf_node`` alone with
+the build's ``ENABLE_COMPARE`` and ``ENABLE_BIRA`` and its bound checkers
+(``--lib-create``), compiles it once, and builds the testbench with the
+wrapper module that Verilator writes for the library in place of
+``rtl/enf_node.sv``. The wrapper has the node's ports, takes the two
+parameters and stops the simulation if they differ from those of the library.
+The RTL inside each node, with its assertions and its random initial state,
+is unchanged. The hop monitor binds to the wrapper's ports. The unit
+testbench of the node (``dv/unit/node``) builds four nodes from the RTL
+directly.
+
+The following tests run on the 64-node default build:
+
+* ``top_latency``, target 1 for every node k of 64,
+* ``top_fuse_target4``, target 4 with the full fuse array at 64 nodes,
+* ``top_mbist_example``, the ``mbist nodes=all`` operation of the
+  requirements,
+* ``top_scan_example``, the ``cfg node=0..47`` example of the requirements
+  with a partition outside the tile group,
+* ``top_random_seed1``, random traffic over the full ring.
+
+The scan tests place the chain models according to the node count and check
+the same cases on both rings. The tile cores take the first half of a
+ring of fewer than 16 nodes and nodes 0 to 7 of a larger one. The two
+partition cores follow the tiles, except on a ring of more than 50 nodes,
+where they are placed on nodes 48 and 49 outside the tile group of the
+example. The node after the partition cores has buffer chains for the tests
+that need a wide slice. The tile core with the stuck-at fault is tile 5, or
+the last tile of a ring with fewer than six.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Chain model
+     - 8 nodes
+     - 64 nodes
+   * - Tile cores
+     - 0 to 3
+     - 0 to 7
+   * - Tile core with the fault
+     - 3
+     - 5
+   * - Partition cores
+     - 4 and 5
+     - 48 and 49
+   * - Buffer chains of the wide slice
+     - 6
+     - 50
+
+The runner starts the longest tests first. It orders them by their run times
+in the last run in the same log folder or, for a test without one, by the
+times listed in ``dv/tests/durations.tsv``, and then by build size.
+
+Unit testbenches
+================
+
+Units whose state is hard to reach from the ports have a testbench of their
+own, with a reference written from the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Testbench
+     - Content
+     - Runs
+   * - ``unit_node``
+     - Four nodes (0, 17, 42 and 63) on a short data ring and control ring,
+       with chain models behind ``scan_si`` and ``scan_so`` and no memories.
+       A reference of each node predicts every word on both rings: routing
+       and bypass, summary and page fills of pages 0 to 15, return fields,
+       configuration by packet and by ``CFG_COMMIT``, MBIST and REPAIR
+       refusals, reads, writes, broadcasts and merges of node registers, the
+       repair registers and the interrupt line. With no memory present, every
+       accepted MBIST packet has a one-cycle session, and a STREAM or CAPTURE
+       header right behind its trailer is ignored and reported, while one a
+       cycle later is taken. Power, enable and core resets
+       fall in mid-traffic. A register read may show the state of the edge
+       before or after the one at which it passes the node, and scan results
+       are compared only once the settle time has passed.
+     - ``node_random`` (3,000 packets) and ``node_long`` (10,000 packets,
+       with a broadcast write while a partition is off)
+   * - ``unit_mbist``
+     - One node's MBIST engine, collars and memory fail log with SRAM models,
+       a scheduler stub and a BIRA stub, against a reference run of every
+       selected memory. It checks the lane timing of section Test sequence
+       record by record, the fail log, every refused field, ignored packets, a
+       disable in a session and before the grant, and a partition reset in a
+       session followed by a packet. A second copy is built without BIRA.
+     - ``mbist_random`` (40 sessions) and ``mbist_long`` (400 sessions)
+   * - ``unit_bira_smoke``
+     - One lane's BIRA with the result store, the repair registers and the
+       repair action unit. Directed cases follow each step of section BIRA,
+       the final allocation orders, enabled slots 0 to 3 whose own lines
+       fail, the result timing, aborts, merges, soft repair, the clears and
+       ``STORE_REMOVE``. Random fault maps, some on lines that fuse merges
+       have repaired, are judged by a bound checker and an exhaustive search
+       of its own that reads each line through the slot that wins for it.
+     - ``bira_smoke`` and ``bira_smoke_long`` (20,000 random tests)
+   * - ``unit_bira``
+     - The target 3 bench described in Targets.
+     - ``bira_target3`` and ``bira_exact``
+   * - ``unit_fuse``
+     - The fuse controller, the distributor and the command queue with an
+       eFuse model and node models behind the control ring, at 64 nodes and
+       at 8 nodes without BIRA. It runs random images with done and undone
+       blocks, bad parity, bad and cut headers and resets in mid-load, then
+       the queue, soft repair, analyze and burn with nodes off, a stuck bit in
+       the header, a record word or the done bit, a block that does not fit,
+       a block ending with the last memory of the last node and a power-off
+       during analyze. Last, core resets cut burns in the header pulses, the
+       record words, around the done bit and in the merges, and each reset
+       is followed by the load, a further burn and a reload, all checked
+       against the model walk. A pulse cut by the reset blows its bit or not
+       at random.
+     - ``fuse_random`` (40 images, 20 cut burns), ``fuse_long`` (400
+       images, 200 cut burns) and ``fuse_target4``
+   * - ``unit_sched``
+     - The test scheduler against a cycle model of its rules, with random
+       requests, cap changes, repair command holds and resets in mid-traffic.
+       It fails when a node waits longer than every other node holding one
+       full session and a hold.
+     - ``sched_random`` and ``sched_long``
+   * - ``unit_regs``
+     - The APB register block with a control ring of stop models and a
+       distributor model. It checks reset values and access types, unlisted
+       addresses, interrupts, the node window and a transfer in the first
+       cycle after reset.
+     - ``regs_random`` and ``regs_long``
+   * - ``unit_tap``
+     - The TAP bridge against an IEEE 1149.1 reference, with back-to-back
+       packet words, a full FIFO, TCK and core resets with words in the FIFO,
+       and a random mix with resets in mid-traffic.
+     - ``tap_random`` (20 ns TCK) and ``tap_slow`` (73.13 ns TCK)
+   * - ``unit_axis``
+     - The AXI4-Stream ingress and egress with their credit loop, with a
+       stalled sink, core resets in mid-traffic and a copy built without the
+       port.
+     - ``axis_random``
 
 Cover points and tests
 ======================
@@ -113,8 +358,11 @@ The findings of the design review keep their tests in the review tables.
        ``div`` 8.
      - in make test
    * - Invariant: a repairable BIRA result covers every fail within the spares
-     - Check of every result in the BIRA unit testbench and at the top.
-     - not yet written
+     - The allocator's invariant check on every result of ``bira_target3``
+       and ``bira_exact``, the bound checker of ``bira_smoke`` and
+       ``bira_smoke_long``, and the model's result stores and repair
+       registers in every ``top_mbist_*`` test.
+     - in make test
    * - Corner case: slice reconfigured between back-to-back packets
      - ``top_scan_reconfig``, with the CFG trailer in cycle t and the next
        STREAM header in cycle t+1.
@@ -124,16 +372,26 @@ The findings of the design review keep their tests in the review tables.
        summary frames, and ``results_lost`` reported and cleared.
      - in make test
    * - Corner case: later insertion fails on a row already repaired
-     - Fuse load, then a test that fails on the repaired row, then burn and
-       load again.
-     - not yet written
+     - ``top_mbist_repair`` soft-repairs a row, makes its spare row fail,
+       and checks that the next test takes row slot 1 for the same row and
+       that a test after a second soft repair passes. ``top_mbist_bad_spare``
+       makes applied spare rows and columns fail with a free slot above, with
+       none, and with the only free slot below (set up with
+       ``STORE_REMOVE``), covers the line with the other kind or flags the
+       memory unrepairable, and retests after a second soft repair.
+       ``top_fuse_retest`` does the same through a burn, with the fused slot
+       taken by the next test, a second burn and a run-time load.
+     - in make test
    * - Corner case: unrepairable memory, nothing partial burned
-     - Fault map beyond the spares, then analyze and burn, and the fuse image
-       holds no record for the memory.
-     - not yet written
+     - ``top_mbist_repair`` keeps no pending slot for a memory beyond its
+       spares and leaves it out of soft repair. ``fuse_random`` burns node
+       states with flagged memories and checks the array against its model.
+     - in make test
    * - Corner case: TAP and AXI4-Stream request in one cycle
-     - Both present a header in the same cycle with no owner.
-     - not yet written
+     - ``top_ports_ownership``. Both wait for the release of the ring by the
+       test port, the TAP packet reaches node 0 first, and the AXI4-Stream
+       header follows after the release time.
+     - in make test
    * - Target 1: ingress to node k in k+3 cycles, status within 70 cycles
      - ``top_latency``. Node k is reached in exactly k+3 cycles for every k,
        and the status header leaves the egress after 68 cycles.
@@ -142,34 +400,39 @@ The findings of the design review keep their tests in the review tables.
      - ``top_efficiency``. The payload fraction is 0.9984.
      - in make targets
    * - Target 3: 99 % of repairable maps repaired
-     - BIRA unit testbench against an exhaustive allocator.
-     - not yet written
+     - ``bira_target3`` against the exhaustive allocator.
+     - in make test
    * - Target 4: repair load within 4,096 cycles
-     - Full fuse array, 12-cycle reads.
-     - not yet written
+     - ``fuse_target4`` and ``top_fuse_target4``, full array, 12-cycle
+       reads. The load ends 3,568 cycles after reset at 64 nodes.
+     - in make test
    * - Ingress error codes
      - ``top_negative_seed1`` and ``top_negative_seed2``, with header errors,
-       bad CRC and stall truncation. Ownership errors cannot be tested until
-       the TAP bridge or the AXI4-Stream port exists.
+       bad CRC and stall truncation. ``top_axis_route`` adds ownership errors
+       and the AXI4-Stream framing errors, and ``top_tap_trst`` the TAP abort.
      - in make test
    * - Bypass by power and by enable, unavailable words in STATUS frames
      - ``top_bypass``.
      - in make test
    * - Core reset under traffic, and an access in the first cycle after it
-     - ``top_reset_traffic``.
+     - ``top_reset_traffic``, ``top_ports_reset`` with traffic on every port
+       and an access on each in its first cycle, and ``top_fuse_reset`` in
+       the middle of the fuse load with an APB read in the first cycle.
      - in make test
    * - TCK reset under traffic, and a TAP access right after it
-     - ``top_reset_traffic`` asserts ``trst_n`` under test-port traffic. The
-       TAP access needs the TAP bridge.
-     - in make test, TAP access not yet written
+     - ``top_reset_traffic`` asserts ``trst_n`` under test-port traffic, and
+       ``top_tap_trst`` in the middle of a TAP packet, followed at once by a
+       TAP packet. ``tap_random`` does the same at the unit.
+     - in make test
    * - Ownership change with return packets of the old owner on the ring
-     - ``top_source_routing`` checks return by source on the test-port side
-       only. The ownership change needs the AXI4-Stream port.
-     - in make test, ownership change not yet written
+     - ``top_source_routing``, and ``top_ports_ownership``, where the test
+       port takes over from the TAP bridge and from the AXI4-Stream port.
+     - in make test
    * - Random mixed traffic
-     - ``top_random_seed1`` to ``top_random_seed3`` on the default build,
-       and ``nocompare_random``, ``nobira_random`` and ``noaxis_random`` on
-       the reduced builds, all through the test port.
+     - ``top_random_seed1`` on the default build, ``top_random_seed2`` and
+       ``top_random_seed3`` on ``top_small``, and ``nocompare_random``,
+       ``nobira_random`` and ``noaxis_random`` on the reduced builds, all
+       through the test port.
      - in make test
    * - Configuration and status by unicast, group and broadcast
      - ``top_unicast``, ``top_group_broadcast``, ``top_cfg_off_reserved``,
@@ -183,6 +446,66 @@ The findings of the design review keep their tests in the review tables.
      - in make test
    * - Return mode in a build without compare
      - ``nocompare_scan_return``.
+     - in make test
+   * - MBIST options, refusals, power and the example operation
+     - ``top_mbist_options`` (backgrounds, address orders, a programmed
+       algorithm, MATS+, single- and two-port memories),
+       ``top_mbist_refusals`` (every refusal, bad trailers, STREAM and
+       CAPTURE ignored in a session), ``top_mbist_power`` (power cycles and a
+       disable in a session), ``top_mbist_example`` (the requirements'
+       ``mbist`` operation on every node, soft repair and a second run) and
+       ``top_mbist_cap`` (three nodes of four lanes under a cap of eight).
+     - in make test
+   * - MBIST, BIRA and soft repair
+     - ``top_mbist_repair`` on the default build and ``nobira_mbist_repair``
+       on the build without BIRA.
+     - in make test
+   * - Fuse load, commands, analyze and burn
+     - ``top_fuse_boot``, ``top_fuse_parity``, ``top_fuse_header``,
+       ``top_fuse_runtime``, ``top_fuse_queue``, ``top_fuse_reset`` and
+       ``top_fuse_burn``. ``top_fuse_stuck`` burns with a bit that will not
+       blow, in a record word and in the done bit, and loads past the failed
+       blocks at run time and after a core reset. ``top_fuse_soft`` checks
+       ``repair load src=bira`` on every memory, with an unrepairable memory
+       left out.
+     - in make test
+   * - Repair commands against MBIST sessions
+     - ``top_fuse_session`` queues four commands behind a session that holds
+       its grant, overflows the queue with a fifth, and requests a second
+       session that must wait until every command has run. The waiting
+       session refuses the soft repair and tests its memory with the burned
+       slots. ``top_fuse_ctrl_queue`` sends the same four commands, a fifth
+       and two undefined words in CTRL packets, and the model's queue runs
+       them when the granted session ends.
+     - in make test
+   * - Core reset in mid-burn
+     - ``top_fuse_cut`` resets the core during five burns, in the analyze
+       step, the header pulses, the record words, the done bit and at a
+       point drawn from the whole burn, each after a pulse count and a delay
+       drawn from the seed. After each it checks the array, the fuse status
+       and the repair registers, then runs a memory test, a run-time load, an
+       analyze and a burn behind the cut block.
+     - in make test
+   * - Registers
+     - ``top_regs`` (block registers, unlisted addresses, interrupts, the
+       registers of every node, absent and powered-off nodes, reset values).
+       ``top_regs_irq`` raises every block and node interrupt source on an
+       enabled and a masked node, reads ``IRQ_STATUS``, ``NODE_IRQ0``,
+       ``NODE_IRQ1``, every node's ``IRQ_STATUS`` and the ``irq`` pin, clears
+       each source and checks the pin again. Its MBIST sessions move the
+       scheduler pointer by unicast sessions and by a broadcast under a cap of
+       four lanes. A CAPTURE inside an MBIST session must leave
+       ``stream_error`` clear under a refused configuration and set it under
+       a compare configuration in force. ``top_regs_irq_empty`` adds a
+       CAPTURE in the cycle after an MBIST packet that tests no memory, under
+       a compare configuration.
+     - in make test
+   * - TAP bridge and AXI4-Stream port
+     - ``top_tap_route`` (TAP at 50 MHz and at a slow unrelated TCK to every
+       destination), ``top_tap_drop`` (FIFO full while the test port owns the
+       ring), ``top_axis_route``, ``top_axis_backpressure`` (a sink that
+       stalls longer than the egress FIFO covers), ``top_axis_throughput``
+       and ``noaxis_ports`` (the build without the port).
      - in make test
    * - Unit testbenches
      - ``enf_sync``, ``enf_reset_sync``, ``enf_ram_1r1w``, ``enf_fifo_sync``,
