@@ -8,6 +8,7 @@ package node_model_pkg;
   localparam int unsigned PowerWindow = 8;
   localparam int unsigned CommandWindow = 4;
   localparam int unsigned IrqSettle = 4;
+  localparam int unsigned CaptureMargin = 4;
   localparam longint Never = 64'h7FFF_FFFF_FFFF_FFFF;
 
   typedef enum int {
@@ -221,6 +222,7 @@ package node_model_pkg;
     logic [63:0] expect_vector;
     logic [63:0] mask_vector;
     longint last_stream_trailer;
+    longint capture_end;
     longint capture_done;
 
     // scan packet ignored in an MBIST session
@@ -322,6 +324,7 @@ package node_model_pkg;
       ignored_prefix_seen = 1'b0;
       ignored_irq = 1'b0;
       last_stream_trailer = -1000;
+      capture_end = -1000;
       capture_done = -1000;
       command_words = '{default: '0};
       mbist_done = 1'b0;
@@ -340,6 +343,7 @@ package node_model_pkg;
     // interrupt events, each bit settles some cycles after the model sets it
     function void irq_event(input int unsigned bit_index, input longint now,
                             input int unsigned delay);
+      if (trace) note($sformatf("interrupt bit %0d at %0d", bit_index, now));
       irq_status[bit_index] = 1'b1;
       irq_known[bit_index] = 1'b1;
       if (irq_settle[bit_index] < now + delay) irq_settle[bit_index] = now + delay;
@@ -380,8 +384,10 @@ package node_model_pkg;
       return now < power_change_edge + PowerWindow;
     endfunction
 
+    // the effects of a STREAM packet may show at any time from its header to its settle time
     function bit settling(input longint now);
-      return now < last_stream_trailer + SettleCycles || ignored_open;
+      return now < last_stream_trailer + SettleCycles || ignored_open ||
+          (scan_open && scan_opcode == OP_STREAM);
     endfunction
 
     // with no memory to test, the session of an MBIST trailer latched at edge t is still in
@@ -676,7 +682,8 @@ package node_model_pkg;
 
     function void commit_pattern(input longint now);
       verdict(tag, 1'b1);
-      if (sticky == '0 && pending_sticky != '0) begin
+      // with chain bits unknown, the node can have fails that the model does not see
+      if (sticky == '0 && (pending_sticky != '0 || (results_unsure && observed))) begin
         irq_event(3, now, SettleCycles + 2);
         if (results_unsure) irq_known[3] = 1'b0;
       end
@@ -907,8 +914,9 @@ package node_model_pkg;
         set_stream_error(now);
       end
       start = now + 2;
-      if (capture_done > start) start = capture_done;
-      capture_done = start + 2 * settle + (pulses - 1) * spacing + 1 + 4;
+      if (capture_end > start) start = capture_end;
+      capture_end = start + 3 * settle + (pulses - 1) * spacing + 1;
+      capture_done = capture_end + CaptureMargin;
       chains.capture(pulses);
       held_valid = loaded;
       loaded = 1'b0;
@@ -964,7 +972,7 @@ package node_model_pkg;
     function void mbist_request(input longint now);
       int unsigned code;
       code = 0;
-      if (active || now < capture_done) code = 1;
+      if (active || now <= capture_end) code = 1;
       else if (!mbist_legal(command_words)) code = 3;
       else if (now == action_edge + 1) code = 4;
       if (code != 0) begin
@@ -998,9 +1006,9 @@ package node_model_pkg;
       actions_accepted++;
     endfunction
 
-    // the action of a request latched at edge t runs in cycle t, so its effect holds from edge t+1
+    // a request latched at edge t runs its action in cycle t, so the effect shows from edge t+1
     function void run_action(input longint now);
-      note($sformatf("action %0d runs, effect from %0d", action_code, now));
+      if (trace) note($sformatf("action %0d runs, effect from %0d", action_code, now));
       case (action_code)
         4'd2: begin
           foreach (slot_enable[m, s]) begin
@@ -1044,8 +1052,8 @@ package node_model_pkg;
 
     // data ring at one rising edge; care marks the data bits that are checked
     function enf_ring_word_t route(input enf_ring_word_t word, input bit power_in,
-                                  input bit enable_in, input longint now,
-                                  inout logic [WordWidth-1:0] care);
+                                   input bit enable_in, input longint now,
+                                   inout logic [WordWidth-1:0] care);
       enf_ring_word_t out_word;
       accept_e available;
       accept_e previous;
@@ -1053,8 +1061,14 @@ package node_model_pkg;
       logic [WordWidth-1:0] fill;
       logic [WordWidth-1:0] fill_care;
 
-      if (power_in != power_history[0]) power_change_edge = now;
-      if (enable_in != enable_history[0]) enable_change_edge = now;
+      if (power_in != power_history[0]) begin
+        if (trace) note($sformatf("power %0b sampled at %0d", power_in, now));
+        power_change_edge = now;
+      end
+      if (enable_in != enable_history[0]) begin
+        if (trace) note($sformatf("enable %0b sampled at %0d", enable_in, now));
+        enable_change_edge = now;
+      end
       power_history  = {power_history[4:0], power_in};
       enable_history = {enable_history[0], enable_in};
 
@@ -1097,6 +1111,7 @@ package node_model_pkg;
 
       unique case (word.kind)
         KIND_HEADER: begin
+          if (trace) note($sformatf("header %h at %0d, accept %s", word.data, now, accept.name()));
           header = enf_header_t'(word.data);
           match = destination(header);
           index = 0;
@@ -1159,6 +1174,10 @@ package node_model_pkg;
         end
 
         KIND_TRAILER: begin
+          if (trace) begin
+            note($sformatf("trailer ok %0b at %0d, match %0b accept %s", word.trailer_ok, now,
+                           match, accept.name()));
+          end
           if (match && accept != ACCEPT_NO && decided("trailer")) begin
             unique case (header.opcode)
               OP_CFG: begin
@@ -1251,6 +1270,7 @@ package node_model_pkg;
 
     function void register_write(input int unsigned register, input logic [WordWidth-1:0] data,
                                  input longint now);
+      if (trace) note($sformatf("write %02h %h at %0d", register, data, now));
       case (register)
         0: if (data[9]) results_lost = 1'b0;
         2: begin

@@ -12,6 +12,7 @@ module tb_node;
   localparam int unsigned CaptureGap = 80;
   localparam int unsigned SettleGap = SettleCycles + 4;
   localparam int unsigned CommandGap = 10;
+  localparam int unsigned MbistGap = 16;
   localparam int unsigned FirstWordEdge = 8;
   localparam int unsigned FirstAccessEdge = 2;
 
@@ -152,6 +153,7 @@ module tb_node;
   longint last_header_edge;
   longint last_command_edge;
   longint last_stream_edge;
+  longint last_mbist_edge;
   longint stream_queue_edge;
   longint capture_queue_edge;
   longint power_on_edge[NodeTotal];
@@ -392,6 +394,9 @@ module tb_node;
     if (word.valid && word.kind == KIND_TRAILER && opcode == OP_STREAM) begin
       last_stream_edge = edge_count + 1;
     end
+    if (word.valid && word.kind == KIND_TRAILER && opcode == OP_MBIST) begin
+      last_mbist_edge = edge_count + 1;
+    end
     ring_word[0] = word;
 
     access = '0;
@@ -451,6 +456,16 @@ module tb_node;
       if (with_stream && drive_queue[i].word.valid && drive_queue[i].opcode == OP_STREAM) begin
         return 1'b1;
       end
+    end
+    return 1'b0;
+  endfunction
+
+  // the cycle in which the engine sees a disable is not specified, so a disable near an MBIST
+  // trailer may or may not stop its session
+  function automatic bit mbist_near();
+    if (edge_count < last_mbist_edge + MbistGap) return 1'b1;
+    foreach (drive_queue[i]) begin
+      if (drive_queue[i].word.valid && drive_queue[i].opcode == OP_MBIST) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -548,9 +563,11 @@ module tb_node;
     ctrl_queue.push_back(make_access(op, node, register, data));
     if (effect && op != CTRL_RING_READ) last_effect_edge = edge_count;
 
-    // a second action right behind the first
+    // a second action right behind the first, a clear of results only where a first could be one
     if (op != CTRL_RING_READ && register == 12 && $urandom_range(0, 3) == 0) begin
-      ctrl_queue.push_back(make_access(op, node, register, random_action() & 32'h3));
+      data = random_action() & 32'h3;
+      if (data == 3 && command_near(1'b1)) data = 32'd2;
+      ctrl_queue.push_back(make_access(op, node, register, data));
     end
   endfunction
 
@@ -573,6 +590,10 @@ module tb_node;
     if (!word.valid) return;
     if (word.op != CTRL_RING_BCAST && int'(word.node) != node.id) return;
     word.response = 1'b1;
+    if (node.trace) begin
+      node.note($sformatf("access %s register %02h data %h at %0d", word.op.name(), word.addr,
+                          word.data, edge_count));
+    end
 
     if (word.op == CTRL_RING_MERGE) begin
       node.merge(word.addr, word.data, edge_count);
@@ -627,6 +648,10 @@ module tb_node;
       if (models[slot].power_unsure(edge_count)) care = '0;
       pending[slot].value.push_back(value);
       pending[slot].care.push_back(care);
+      if (models[slot].trace) begin
+        models[slot].note($sformatf("read %02h at %0d saw %h, expected %p", pending[slot].register,
+                                    edge_count - 1, pending[slot].seen, pending[slot].value));
+      end
       matched = 1'b0;
       foreach (pending[slot].value[i]) begin
         if (((pending[slot].seen ^ pending[slot].value[i]) & pending[slot].care[i]) == '0) begin
@@ -1327,6 +1352,50 @@ module tb_node;
     expect_word(frame, 5, 32'h0000_1002, "capture after the session");
   endtask
 
+  // node faults reduced to one packet or access each, run with +node_cases
+  function automatic void queue_cases(output logic [WordWidth-1:0] headers[3]);
+    word_queue_t stream;
+    word_queue_t payload;
+    longint edges[$];
+
+    // a CAPTURE with a bad trailer right behind the session is ignored because of the session
+    send_clear(42);
+    send_session(0);
+    queue_packet(make_header(OP_CAPTURE, DEST_UNICAST, 42, 1'b0, CaptureLength), random_payload(0),
+                 1'b0, 0, edges);
+    headers[0] = send_page_request(42, 0, 1'b0, 1'b1, 0);
+
+    // the same for a STREAM packet, which also lists its indices as invalid and passes
+    send_clear(42);
+    send_session(0);
+    stream = random_payload(2 + 4);
+    stream[0] = {4'd0, 1'b1, 1'b1, 1'b1, 1'b1, 12'h456, 12'h123};
+    stream[1] = 32'd0;
+    queue_packet(make_header(OP_STREAM, DEST_UNICAST, 42, 1'b0, stream.size()), stream, 1'b0, 0,
+                 edges);
+    headers[1] = send_page_request(42, 0, 1'b0, 1'b1, 0);
+
+    // an APB clear of results reaches node 42 two edges before its word of a summary frame
+    send_clear(42);
+    stream[0] = {4'd0, 1'b1, 1'b1, 1'b1, 1'b1, 12'h456, 12'h123};
+    stream[1] = 32'd3;
+    queue_packet(make_header(OP_STREAM, DEST_UNICAST, 42, 1'b0, stream.size()), stream, 1'b1, 0,
+                 edges);
+    headers[2] = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
+    repeat (edges[44] - 2 - (edge_count + 2) - ctrl_queue.size()) ctrl_queue.push_back('0);
+    ctrl_queue.push_back(make_access(CTRL_RING_WRITE, 42, 12, 32'd3));
+  endfunction
+
+  function automatic void check_cases(input logic [WordWidth-1:0] headers[3]);
+    frame_record frame;
+    frame = take_frame(headers[0]);
+    expect_word(frame, 1, 32'hA522_026A, "status after a capture with a bad trailer in a session");
+    frame = take_frame(headers[1]);
+    expect_word(frame, 1, 32'hA522_126A, "status after a stream with a bad trailer in a session");
+    frame = take_frame(headers[2]);
+    expect_word(frame, 43, 32'hA500_026A, "summary word one cycle after an APB clear of results");
+  endfunction
+
   // a broadcast write to a partition register while node 0 is powered off
   task automatic directed_broadcast_error();
     schedule(edge_count + 2, EVENT_POWER, 0, 1'b0);
@@ -1425,6 +1494,13 @@ module tb_node;
     end
   endtask
 
+  // settle bits 7:4 and spacing bits 15:14 stay clear, so every capture ends inside the capture gap
+  function automatic int unsigned flip_bit();
+    int unsigned position;
+    do position = $urandom_range(0, 31); while (position inside {[4 : 7], 14, 15});
+    return position;
+  endfunction
+
   // random configurations keep their fields in bits 23:0 and return fields in 31:24, so no node
   // reads a field that another node returns into
   function automatic void random_cfg(output logic [WordWidth-1:0] words[3]);
@@ -1449,7 +1525,7 @@ module tb_node;
     if (pick >= 80 && pick < 88) words[0] = slice_word(offsets[0], width, offsets[1],
                                                        offsets[0] + $urandom_range(0, width - 1),
                                                        0, SCAN_COMPARE);
-    else if (pick >= 88 && pick < 94) words[$urandom_range(0, 2)] ^= 32'(1) << $urandom_range(0, 31);
+    else if (pick >= 88 && pick < 94) words[$urandom_range(0, 2)] ^= 32'(1) << flip_bit();
     else if (pick >= 94) words[0][31:26] = 6'($urandom_range(1, 63));
   endfunction
 
@@ -1655,9 +1731,9 @@ module tb_node;
 
       // power and enable changes, power-on only away from headers in flight
       for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-        if (!node_power_on[slot] && $urandom_range(
-                0, 59
-            ) == 0 && edge_count + 2 > last_header_edge + 5) begin
+        // partition registers leave reset at a time that is not specified, so no write is near
+        if (!node_power_on[slot] && $urandom_range(0, 59) == 0 &&
+            edge_count + 2 > last_header_edge + 5 && edge_count > last_effect_edge + 6) begin
           schedule(edge_count + 2, EVENT_POWER, slot, 1'b1);
         end else if (node_power_on[slot] && $urandom_range(0, 899) == 0 &&
                      edge_count > last_effect_edge + 6) begin
@@ -1665,7 +1741,7 @@ module tb_node;
         end
         if (!regs_node_enable[slot] && $urandom_range(0, 39) == 0) begin
           schedule(edge_count + 2, EVENT_ENABLE, slot, 1'b1);
-        end else if (regs_node_enable[slot] && $urandom_range(0, 699) == 0) begin
+        end else if (regs_node_enable[slot] && $urandom_range(0, 699) == 0 && !mbist_near()) begin
           schedule(edge_count + 2, EVENT_ENABLE, slot, 1'b0);
         end
       end
@@ -1687,6 +1763,7 @@ module tb_node;
     int unsigned packets;
     int unsigned trace_node;
     bit models_trace;
+    logic [WordWidth-1:0] case_headers[3];
 
     if (!$value$plusargs("packets=%d", packets)) packets = 3000;
     if ($value$plusargs("trace_node=%d", trace_node)) models_trace = 1'b1;
@@ -1724,6 +1801,7 @@ module tb_node;
     last_header_edge = -100;
     last_command_edge = -100;
     last_stream_edge = -100;
+    last_mbist_edge = -100;
     last_effect_edge = -100;
     stream_queue_edge = -100;
     capture_queue_edge = -1000;
@@ -1745,6 +1823,11 @@ module tb_node;
     directed_enable();
     directed_return();
     directed_session();
+    if ($test$plusargs("node_cases")) begin
+      queue_cases(case_headers);
+      drain();
+      check_cases(case_headers);
+    end
     if ($test$plusargs("broadcast_error")) directed_broadcast_error();
     reset_mid_traffic();
     random_traffic(packets, 6);
