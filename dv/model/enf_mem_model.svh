@@ -73,14 +73,12 @@ function automatic int mbist_field_error(input logic [WordWidth-1:0] setup,
 endfunction
 
 // Outcome of one memory test: its fail records in March order with the index of the read that
-// failed, the number of operations and their hash as the SRAM trace folds them, and the BIRA
-// results
+// failed, the number of operations, and the BIRA results
 class enf_mem_test;
   int unsigned memory;
   enf_mem_log_entry_t records[$];
   longint record_ops[$];
   longint length;
-  longint unsigned op_hash;
   enf_bira_result_t result;
   bit exhaustive_repairable;
 endclass
@@ -347,7 +345,6 @@ class enf_mem_context;
     bit fast_row = !setup[8];
     longint operation = 0;
     mask = array.width >= MemDataWidth ? '1 : (MemDataWidth'(1) << array.width) - 1;
-    test.op_hash = enf_sram_burst::HashStart;
     for (int unsigned background = 0; background < BackgroundCount; background++) begin
       if (!setup[4+background]) continue;
       foreach (march[e]) begin
@@ -366,14 +363,12 @@ class enf_mem_context;
               MARCH_W0, MARCH_W1: begin
                 data = march[e].ops[o] == MARCH_W1 ? ~pattern & mask : pattern;
                 array.write(address, data, repair);
-                test.op_hash = enf_sram_burst::fold(test.op_hash, 1'b1, address, data);
               end
               default: begin
                 logic [MemDataWidth-1:0] expected;
                 logic [MemDataWidth-1:0] diff;
                 expected = march[e].ops[o] == MARCH_R1 ? ~pattern & mask : pattern;
                 diff = (array.read(address, repair) ^ expected) & mask;
-                test.op_hash = enf_sram_burst::fold(test.op_hash, 1'b0, address, '0);
                 if (diff != '0) begin
                   test.records.push_back(record(array, test.memory, address, diff, e, background));
                   test.record_ops.push_back(operation);
