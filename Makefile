@@ -281,10 +281,11 @@ test:
 	  $(BUILD)/tests/top_fuse_target4.log 2>/dev/null; \
 	exit $$status
 
-# target 2 runs 2.47 million cycles at 64 nodes, about eleven minutes, so it is kept out of test
-targets: $(SIM_DIR)/top_default/sim $(CORE_PATTERNS)
+# target 2 runs 2.47 million cycles, about fifteen minutes at eight nodes and hours at 64, so it
+# is kept out of test
+targets: $(SIM_DIR)/top_default/sim $(SIM_DIR)/top_small/sim $(CORE_PATTERNS)
 	@$(PYTHON) dv/run_suite.py --suite dv/tests/targets.txt --images $(SIM_DIR) --logs $(BUILD)/targets \
-	  --jobs 1 --timeout 1800 --plusargs +core_patterns=$(CORE_DIR)
+	  --jobs 2 --timeout 14400 --plusargs +core_patterns=$(CORE_DIR)
 	@grep -h '^TARGET' $(BUILD)/targets/*.log
 
 mutants:
