@@ -17,33 +17,43 @@ holds the repair registers that the fuse distributor loads at boot. The specific
   eFuse <── fuse and repair distributor ──┘
 ```
 
+
 ## Features
 
 Built and tested:
 
-- Ingress arbiter on the test port: ownership with its priority and release time, header checks
-  with resynchronisation, CRC-32 check on 32 bits a cycle, stall truncation, error counters,
-  the controller STATUS frame and CTRL command decode. The TAP and AXI4-Stream requesters are in
-  place in the arbiter and tested in its unit testbench; their port units are not built.
+- Ingress arbiter with the parallel test port, the AXI4-Stream port and the TAP bridge as
+  requesters: exactly one owner, fixed priority and release time, ownership lock, header checks,
+  CRC-32 on 32 bits a cycle, stall truncation, error counters with an interrupt event, the
+  controller STATUS frame and CTRL command decode.
 - Ring of `NODE_COUNT` identical nodes: one hop register, unicast, group and broadcast matching,
-  always-on bypass for powered-off or disabled partitions with fixed latency, STATUS page and
-  summary fill, the "node unavailable" word, the always-on results-lost bit, node configuration
-  (CFG) with its legality checks.
-- Scan path in every node: slice extraction of stimulus, expected and mask fields, per-shift
-  vectors for up to 64 chains, the shift divider, overlapped load and unload, compare under
-  mask with sticky fails and the 16-entry fail log, the return serializer, the capture
-  controller with overrun detection, segmented patterns with the held pattern index, invalid and
-  unobserved pattern lists, and results-pending. Without `ENABLE_COMPARE` the comparator and
-  fail log are left out and compare mode is refused.
-- Egress: return filter, CRC regeneration (inverted after a bad trailer), routing by the source
-  tag.
-- Wrappers: synchronizer, reset synchronizer, 1R1W RAM with its simulation model, synchronous
-  FIFO, each with a bound checker.
+  always-on bypass for powered-off or disabled partitions with fixed latency, STATUS pages 0 to
+  15 and the summary word, the always-on `results_lost` bit, node configuration from CFG packets
+  or staged node registers.
+- Scan path in every node: slice extraction of stimulus, expected and mask fields, up to 64
+  chains with the shift divider, overlapped load and unload, compare under mask with sticky fails
+  and the 16-entry fail log, the return serializer, the capture controller, segmented patterns
+  with invalid and unobserved pattern lists.
+- Memory test in every node: MBIST packet decode with every refusal, four March lanes with
+  programmable elements, March C- and MATS+, both address orders, four data backgrounds, one
+  operation a cycle on every lane, fixed-latency collars and the 16-entry memory fail log.
+- Repair: one BIRA per lane with must-repair analysis, an eight-entry fail CAM and an exhaustive
+  final allocation over the free spare orders that replaces a failing applied spare only from a
+  higher slot, the result store, the always-on repair registers with fused bits and unrepairable
+  flags, and the REPAIR actions from packets and registers.
+- Fuse side: eFuse controller, boot and run-time load of the repair record, analyze, burn with
+  read-back and a done bit blown last, headers that survive a reset at any point of a burn, and
+  the four-deep repair command queue that starts a command only after the last session settles.
+- Control ring with a stop and a register file in every node, the APB4 register block with the
+  node window, block and node interrupts, and the chip-wide test scheduler with its lane cap.
+- TAP bridge (IEEE 1149.1 controller, PACKET, TAPSTATUS and BYPASS, asynchronous word FIFO)
+  and the AXI4-Stream ingress and 96-word egress FIFO with its credit loop.
+- Egress with CRC regeneration and routing by the source tag.
+- Wrappers for synchronizers, reset synchronizers, the 1R1W RAM (with its macro model) and FIFOs,
+  and bound checkers on every unit.
 
-Not yet built (ports present, driven inactive in the top or the node): MBIST engine, memory
-collar, BIRA, control ring stop, fuse and repair distributor, register block and test scheduler
-(APB answers with PSLVERR), TAP bridge, AXI4-Stream port. `ENABLE_BIRA` and `ENABLE_AXIS` are
-accepted and linted, but the units they remove do not exist yet.
+`ENABLE_COMPARE`, `ENABLE_BIRA` and `ENABLE_AXIS` remove the comparator and fail log, the BIRA
+and result store, and the AXI4-Stream port. Each reduced build is linted, elaborated and tested.
 
 ## Use
 
@@ -57,9 +67,19 @@ off at 8 nodes), with every waiver and its reason in `rtl/lint/enf_waivers.vlt`.
 reads each build into Yosys with `read_slang` and fails on a latch, a combinational loop, or an
 undriven or multiply driven net. `make test` builds the unit and top-level testbenches with
 assertions on, runs the suite in `dv/tests/suite.txt` from random initial state on fixed seeds,
-prints one `N passed, N failed` line and the target-1 figures. `make mutants` applies each row
-of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's test against it. `make
-targets` runs the target-2 measurement, which is kept out of `make test` for its run time.
+and prints one `N passed, N failed` line and the figures of targets 1, 3 and 4. Most top-level
+tests run on an eight-node build with every feature (`top_small`). The default 64-node build
+runs the tests that need the full ring: targets 1 and 4, the requirements' scan and memory-test
+examples and one random run. `make mutants` applies each row of `dv/mutants/mutants.tsv` to a
+copy of the RTL, runs the row's test against it, and proves rows marked equivalent again with
+eqy. `make targets` runs the target-2 measurement, which is kept out of `make test` for its run
+time. `make synth` runs outside CI (see Synthesis).
+
+The top-level images link `enf_node` as a library that Verilator builds once per pair of node
+parameters, because Verilator writes separate code for every instance of a large module and 64
+nodes came to 1.2 GB of C++ (Enif-PSN verification plan, section Test builds). `.ci/run` runs
+lint beside elab and test, prints the time of every step and lists every failed test, mutant
+row and check at the end.
 
 The test cores of the scan tests are written in `dv/tests/cases/cores`, synthesized with Yosys
 and stitched into scan chains at build time, and their expected responses are computed at build
@@ -72,42 +92,122 @@ time with kyupy 0.0.5 in a virtual environment in the build folder. The requirem
 | --- | --- | --- | --- |
 | 1. Ingress to node k | exactly k+3 cycles | k+3 for every k from 0 to 63, with 0 and 8 nodes bypassed | `make test` (`top_latency`) |
 | 1. STATUS packet to egress | within 70 cycles | 68 cycles, with 0 and 8 nodes bypassed | `make test` (`top_latency`) |
-| 2. Scan payload fraction over 200 patterns | at least 95% | 99.84% (2,469,888 of 2,473,892 words), example configuration with compare on, 64 nodes | `make targets` (`top_efficiency`, about 11 minutes) |
-| 3. BIRA repair rate | at least 99% of 10,000 maps | not measured, BIRA not built | none yet |
-| 4. Repair load | within 4,096 cycles | not measured, distributor not built | none yet |
+| 2. Scan payload fraction over 200 patterns | at least 95% | 99.84% (2,469,888 of 2,473,892 words) for the example configuration with compare on, on the eight-node build of this version; the 64-node run of this version was not finished, and a 64-node run of an earlier version, before the memory-test, repair and port units, gave the same word counts | `make targets` (`top_efficiency_small`) |
+| 3. BIRA repair rate | at least 99% of 10,000 maps | 10,000 of 10,000 maps (100.00%), and 2,000 of 2,000 maps with a failing applied spare, against two exhaustive allocators | `make test` (`bira_target3`) |
+| 4. Repair load | within 4,096 cycles | 3,509 cycles for a full array of 652 merges at 64 nodes in the top-level testbench (`FUSE_LOAD_CYCLES` reads 3,567); 3,568 cycles to the last merge returning at the 12-cycle read latency in the fuse testbench | `make test` (`top_fuse_target4`, `fuse_target4`) |
 
-In `.ci/run` on an 8-core machine, `make test` took 604 s including the image builds, and
-`make mutants` took 550 s. No synthesis or layout has been run on the block (`make synth` and
-`make pnr` do not exist yet), so the 384 MHz clock is not yet shown.
+The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and with the sink
+held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876 cycles
+against a stall limit of 1,024 with no abort (`top_axis_throughput`, eight nodes, `make test`).
+
+A clean clone passed `.ci/run` with an empty home folder on an 8-core machine that was running
+other builds and simulations beside it (load 10 to 16): lint 1,100 s, run beside elab 124 s and
+test 2,103 s (100 passed, 0 failed, and `node_random`, `node_long` as known issues), then
+mutants 554 s (27 killed, 1 proved equivalent, 2 waived), 46 minutes in all. That clone had
+this version's RTL and all but its last testbench changes (the node testbench's reference
+fixes, the `node_cases` and `nobira_mbist_refusals` rows and the eight-node target-2 row).
+The test step is spent mostly in building the 23 unit and top-level images. The longest test is
+`top_mbist_example` at 64 nodes (484 s in that run).
+
+### Synthesis
+
+`make synth` takes the full-size default build through the synthesis step of the OpenROAD flow
+for ASAP7 (slang front end, `-noabc`), once for `enf_node` and once for the top with the node as
+a black box, because 64 flattened nodes are too large to time in one piece. OpenSTA times the
+node alone for its internal paths and writes a timing model of its ports, and then times the top
+with that model in every ring position, at the slow corner with `syn/enf_top.sdc` (`clk` at
+384 MHz, `tck` at 50 MHz). The step fails on a timer warning other than the library's own, a
+clock without a timed path, an unclocked register, a combinational loop or a failing endpoint.
+The last run, on this version's RTL, took 7 minutes with two cores and printed:
+
+| Figure | Value |
+| --- | --- |
+| Cells | 8,990,924 (64 nodes of 139,891, head and tail 37,964) |
+| Area | 1,158,407 um2 (64 nodes of 18,011.7 um2, head and tail 5,656.1 um2) |
+| Node, worst setup slack | +1,069 ps (BIRA allocation snapshot of lane 2), no failing endpoint |
+| `clk`, worst setup slack | +588 ps (node 53 into the scheduler's lane count), no failing endpoint |
+| `tck`, worst setup slack | +5,911 ps, no failing endpoint |
+
+The total negative slack of every clock is zero. Hold timing is not checked in synthesis, and
+no layout has been run.
 
 ## Known issues
 
-- Not built: MBIST engine, memory collar, BIRA, control ring stop, fuse and repair distributor,
-  register block and test scheduler, TAP bridge, AXI4-Stream port. Their ports are driven
-  inactive, so targets 3 and 4 are not measured and the corner cases on repair, unrepairable
-  memories and TAP and AXI4-Stream ownership in one cycle have no test yet.
-- No synthesis, timing or layout has been run (`make synth` and `make pnr` do not exist yet),
-  and `make coverage` and `make formal` do not exist yet.
-- Target 2 is measured by `make targets`, not by `make test`, because the 200-pattern run at 64
-  nodes takes about eleven minutes.
-- `node_random` and `node_long` (node unit testbench) fail and are marked known in the suite.
-  Their model predates the scan path: it does not predict the scan bits of the node status word
-  or the return field that a return-mode node writes into STREAM words. The scan path is checked
-  by the top-level scan tests and the scan host unit testbench instead.
-- The routing by source at the egress is tested on the test-port side only. The AXI4-Stream
-  side, ownership errors and the error-9 trailer slot need the missing ports.
-- Mutant rows m005 and m013 are waived as equivalent by reasoning, not by a proof with eqy or
-  mcy.
-- Points of the scan path that the specification leaves open, which the tests avoid: whether
-  a load-only or unobserved pattern's unload is returned in return mode, what the words past the
-  return lag carry, compares on shifts at or past `chain_length`, the earliest cycle of a shift
-  pulse, the capture start when a held shift pulses in the two cycles after shifting resumes,
-  the rest of a packet after a capture overrun, whether a first segment with a bad trailer adds
-  to the unobserved list, and `results_pending` while a pattern waits for its next segment.
-- Two statements of the specification do not hold in every case. A shift held through a capture
-  window pulses at the end of the window, so its results can settle later than 32 cycles after
-  its packet's trailer. With a short settle count, returned data is exact only when the tester
-  keeps the minimum capture gap.
-- The inputs that make a node ignore STREAM and CAPTURE during an MBIST session, and the clear of
-  REPAIR action 3, are tied off until those units exist, so that logic is untested.
+- The CI time aim is missed: lint, elab and test took 2,227 s of wall time in the last clean
+  run against ten minutes, and the whole of `.ci/run` 46 minutes against half an hour, on a
+  loaded machine (see Measured results). Linking the node as a library cut the 64-node image
+  from about 80 minutes of build to about 5, and the mutant step met its share. What remains is
+  the C++ build of the images (the testbench's SRAM and chain models still get separate code
+  for each of their 2,048 and 64 instances, and the scan-host testbench compiles two whole
+  nodes), the 64-node Verilator lint of about 9 minutes on one core, and the 64-node tests at
+  about 170 to 330 cycles a second.
+- No layout has been run, and `make pnr`, `make coverage` and `make formal` do not exist yet,
+  although every unit now runs at the top level.
+- The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
+  design needs about 18 GB in Yosys.
+- The top-level images and the node and node-register testbenches simulate the node through
+  the library wrapper that Verilator writes (`--lib-create`), not as part of one model. The
+  node's RTL, checkers and random initial state are the same. The scan-host testbench, which
+  places a node with and one without the comparator side by side, still compiles both nodes
+  in full.
+- The node testbench's initial process holds every task of the bench inlined into one function
+  of about 19 MB, so its image is built without Verilator's gate pass and without C++
+  optimization.
+- The node testbench finds two faults of the node, kept in the suite as known: a REPAIR clear
+  of results (action 3) clears `mbist_done` at once but `stream_error` and the invalid list one
+  cycle later, which `node_long` and `node_random` at one seed in ten meet, and a CAPTURE with
+  a bad trailer that an MBIST session makes the node ignore does not set `stream_error`, where
+  a STREAM in its place does. `node_cases` runs both as directed cases. The bench avoids
+  power-on next to queued register writes, disables next to MBIST packets and capture
+  overruns, where the specification does not give the cycle or the outcome, and it runs with no
+  memory present and the grant tied low.
+- A fuse header that a core reset cut short is walked over as one word, so each such reset costs
+  one word of the array. A header with a reserved bit, or with the done bit beside a wrong
+  complement, stops a load with `header_error`, and burns are refused until a load finds no such
+  header. A bit left marginal by a cut pulse is outside the eFuse model, which never blows a bit
+  whose pulse a reset cut, so the case where the specification lets such a bit blow is not run.
+- The reference model does not time a running repair command: a command from a CTRL packet that
+  meets no session runs at once in the model. An overflow behind a command that is still running
+  is therefore checked only through `COMMAND` writes (`top_fuse_queue`), and `COMMAND` writes
+  bypass the model's queue.
+- The reference model resets a powered-off partition only when the next ring word passes that
+  node, so register reads in between would see stale status bits 17 and 18. The tests send a
+  status frame after each power cycle. The model does not take register `ACTION` or
+  `STORE_REMOVE` writes, which the tests apply to it by hand.
+- At the top level the exhaustive allocator's verdict for each memory is printed but not
+  asserted. The repair invariant (a repairable result covers every logged fail with free spares
+  only, and a flagged memory gets no slot) is asserted there by `enf_repair_invariant.svh`.
+- `top_scan_lost` drops the stream of a powered-off tile but still sends its capture, so it
+  does not lose both as review finding R6 describes.
+- While MBIST sessions run, only the scheduler pointer of `BIST_STATUS` is compared with the
+  model, and a session stopped by a disable before its grant leaves the pointer unchecked. The
+  register model raises a node's scheduler request one cycle later than the specification,
+  which that loose compare hides.
+- The memory model takes a session's lanes from the cap in force when the session is accepted,
+  so a test that changes the cap while sessions wait sets the lanes itself, and it takes a
+  disable that comes after the last memory's end, before the test reads the node, as a stop.
+  The tests avoid that timing.
+- The BIRA's failed-spare rule and its checker assume two spares of each kind.
+- `top_axis_throughput` runs at eight nodes. At 64 nodes the absence of a credit stall follows
+  from 96 credits against at most 71 words in flight and has not been measured.
+- In simulation a reset net that starts low has no falling edge, so its flops reset only at their
+  first clock edge. The testbench clocks the TAP three times with both resets low at power-up,
+  the SRAM models skip their protocol check at the first edge, and every bound checker starts at
+  the first clock edge inside a reset, so a checker whose first reset holds no clock edge stays
+  off until the next reset.
+- Some assertions cannot fail as the RTL is written (for example `a_one_strobe` and
+  `a_strobe_busy` of the REPAIR action checker, and the pass-through checks of the AXI4-Stream
+  input), and `a_absent_node_at_once` can only fire in builds with fewer than 64 nodes. The TAP
+  testbenches never reach the pause states, so a wrong transition there is not caught by the
+  TAP controller's checker in the tests.
+- In return mode with a return lag of one shift and `se_settle` of 0 or 1, a capture gap below
+  the minimum leaves an undefined return field in the words that carry a held shift's unload
+  between the window's pulse and three cycles after the last capture pulse (specification,
+  section Capture). Feeding the chain outputs straight into the return field would close it, at
+  the cost of a long input path.
+- Mutant rows m005 and m013 are waived as equivalent by reasoning; m029 is proved equivalent by
+  eqy in `make mutants`. A row whose test runs past 300 s counts as survived. The mutant
+  runner gives Verilator's unchanged output files their old times back, so that only the C++
+  files a fault changes are compiled again, and it takes two files that differ only in whole-line
+  comments as unchanged.
 - kyupy 0.0.5 is used instead of 0.0.6 (see Use).
