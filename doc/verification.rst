@@ -149,10 +149,12 @@ is restored.
 Target 2 is the number of shift-data words divided by the number of test-port
 cycles from the first STREAM header of a 200-pattern run to the last word of
 its last STREAM packet, so headers, prefixes, trailers, CAPTURE packets and
-capture gaps count against it. ``top_efficiency`` measures it once, on the
-default build, in the example configuration of the requirements with compare
-on and chain models as indexed buffers. It runs for about eleven minutes and is
-therefore part of ``make targets`` rather than ``make test``.
+capture gaps count against it. ``top_efficiency`` measures it on the default
+build, in the example configuration of the requirements with compare on and
+chain models as indexed buffers, and ``top_efficiency_small`` on the eight-node
+build, where every node is a tile and the packets have the same word counts.
+The 2.47 million cycles take about fifteen minutes at eight nodes and hours at
+64, so both are part of ``make targets`` rather than ``make test``.
 
 Target 3 is measured by ``bira_target3`` on the BIRA testbench (``unit_bira``).
 It draws 10,000 seeded fault maps of one to six faulty cells that the
@@ -397,7 +399,8 @@ The findings of the design review keep their tests in the review tables.
        and the status header leaves the egress after 68 cycles.
      - in make test
    * - Target 2: 95 % payload efficiency
-     - ``top_efficiency``. The payload fraction is 0.9984.
+     - ``top_efficiency_small``. The payload fraction is 0.9984.
+       ``top_efficiency`` on 64 nodes gave the same on an earlier version.
      - in make targets
    * - Target 3: 99 % of repairable maps repaired
      - ``bira_target3`` against the exhaustive allocator.
