@@ -100,14 +100,12 @@ The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and 
 held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876 cycles
 against a stall limit of 1,024 with no abort (`top_axis_throughput`, eight nodes, `make test`).
 
-A clean clone passed `.ci/run` with an empty home folder on an 8-core machine that was running
-other builds and simulations beside it (load 10 to 16): lint 1,100 s, run beside elab 124 s and
-test 2,103 s (100 passed, 0 failed, and `node_random`, `node_long` as known issues), then
-mutants 554 s (27 killed, 1 proved equivalent, 2 waived), 46 minutes in all. That clone had
-this version's RTL and all but its last testbench changes (the node testbench's reference
-fixes, the `node_cases` and `nobira_mbist_refusals` rows and the eight-node target-2 row).
+A clean clone of this version passed `.ci/run` with an empty home folder on an 8-core machine
+that was running a long simulation beside it (load about 9): lint 711 s, run beside elab 90 s
+and test 1,288 s (101 passed, 0 failed, and `node_random`, `node_long`, `node_cases` as known
+issues), then mutants 343 s (27 killed, 1 proved equivalent, 2 waived), 29 minutes in all.
 The test step is spent mostly in building the 23 unit and top-level images. The longest test is
-`top_mbist_example` at 64 nodes (484 s in that run).
+`top_mbist_example` at 64 nodes (377 s in that run).
 
 ### Synthesis
 
@@ -133,14 +131,14 @@ no layout has been run.
 
 ## Known issues
 
-- The CI time aim is missed: lint, elab and test took 2,227 s of wall time in the last clean
-  run against ten minutes, and the whole of `.ci/run` 46 minutes against half an hour, on a
-  loaded machine (see Measured results). Linking the node as a library cut the 64-node image
-  from about 80 minutes of build to about 5, and the mutant step met its share. What remains is
-  the C++ build of the images (the testbench's SRAM and chain models still get separate code
-  for each of their 2,048 and 64 instances, and the scan-host testbench compiles two whole
-  nodes), the 64-node Verilator lint of about 9 minutes on one core, and the 64-node tests at
-  about 170 to 330 cycles a second.
+- The CI time aim for lint, elab and test is missed: they took 1,378 s of wall time in the last
+  clean run against ten minutes, while the whole of `.ci/run` took 29 minutes against half an
+  hour and the mutants 343 s (see Measured results). Linking the node as a library cut the
+  64-node image from about 80 minutes of build to about 5. What remains is the C++ build of the
+  images (the testbench's SRAM and chain models still get separate code for each of their 2,048
+  and 64 instances, and the scan-host testbench compiles two whole nodes), the 64-node
+  Verilator lint of about 9 minutes on one core, and the 64-node tests at about 170 to 330
+  cycles a second.
 - No layout has been run, and `make pnr`, `make coverage` and `make formal` do not exist yet,
   although every unit now runs at the top level.
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
