@@ -101,7 +101,7 @@ held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 
 against a stall limit of 1,024 with no abort (`top_axis_throughput`, eight nodes, `make test`).
 
 A clean clone of this version passed `.ci/run` with an empty home folder on an 8-core machine
-that was running a long simulation beside it (load about 9): lint 711 s, run beside elab 90 s
+with one or two long simulations running beside it: lint 711 s, run beside elab 90 s
 and test 1,288 s (101 passed, 0 failed, and `node_random`, `node_long`, `node_cases` as known
 issues), then mutants 343 s (27 killed, 1 proved equivalent, 2 waived), 29 minutes in all.
 The test step is spent mostly in building the 23 unit and top-level images. The longest test is
