@@ -211,10 +211,10 @@ images: $(IMAGES:%=$(SIM_DIR)/%/sim)
 # benches of whole nodes with the default parameters link the node library as the top images do
 UNIT_NODE_BENCHES := node node_regs
 unit_design = $(if $(filter $(1),$(UNIT_NODE_BENCHES)),$(TOP_DESIGN_FILES) \
-  $(SIM_DIR)/node_c1_b1/enf_node_wrapper.sv $(abspath $(SIM_DIR)/node_c1_b1/libenf_node.a),$(DESIGN_LISTS))
+  $(call node_lib,default)/enf_node_wrapper.sv $(abspath $(call node_lib,default)/libenf_node.a),$(DESIGN_LISTS))
 
 $(SIM_DIR)/unit_%/sim: $(RUNTIME_STAMP) $(DESIGN_DEPS) $(DV_SHARED) $$(wildcard dv/unit/$$*/*) \
-  $$(if $$(filter $$*,$$(UNIT_NODE_BENCHES)),$$(SIM_DIR)/node_c1_b1/libenf_node.a)
+  $$(if $$(filter $$*,$$(UNIT_NODE_BENCHES)),$$(call node_lib,default)/libenf_node.a)
 	$(call verilate,tb_$*,$(call unit_design,$*) -f $(CHECKER_LIST) $(DV_SHARED) \
 	  $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp))
 
