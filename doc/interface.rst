@@ -701,11 +701,13 @@ boundary for each of them.
 Nodes with mode 0 or a refused configuration ignore STREAM and CAPTURE packets
 without a report, also during an MBIST session. Nodes with a scan configuration
 in force ignore them during an MBIST session too, and report them as given in
-Pattern validity. The session is tested when the header is delivered to the node. An
-accepted MBIST packet holds its session in progress in at least the cycle after
-its trailer is delivered, also when it selects no memory with a valid
-descriptor, so a STREAM or CAPTURE header delivered in that cycle is always
-ignored. An ignored STREAM packet passes unchanged, return field included.
+Pattern validity. The session is tested when the header is delivered to the
+node, and an ignored packet sets ``stream_error`` at that header, whatever its
+trailer and also when it is cut. An accepted MBIST packet holds its session in
+progress in at least the cycle after its trailer is delivered, also when it
+selects no memory with a valid descriptor, so a STREAM or CAPTURE header
+delivered in that cycle is always ignored. An ignored STREAM packet passes
+unchanged, return field included.
 
 Shifts
 ------
@@ -878,15 +880,19 @@ list, because a bad packet corrupts both the stimulus of the pattern that it
 loads and the expected and mask data of the pattern that it unloads. The same
 holds for a STREAM packet that an MBIST session makes the node ignore, which
 also sets ``stream_error``, and for a packet that is cut by the node becoming
-unavailable. A segment out of sequence counts as a failed pattern of its own
-and appends its indices in the same way when it ends, whether its trailer is
-good or bad or the packet is cut. The one exception is a later segment
-(``first_segment`` low) whose indices and valid flags equal those of the
-pattern that failed last, which appends nothing more. A first segment out of
-sequence always appends. A pattern whose first segment was lost is therefore
-still reported. A segment out of sequence is still shifted, with the shift
-numbers that its ``segment_start_shift`` gives, but it is not compared and its
-return field passes unchanged.
+unavailable. An ignored STREAM packet appends the indices of its first prefix
+word when that word is delivered, whatever its trailer, and appends nothing
+when it is cut before that word. It does not become the pattern that failed
+last (see below), so a later segment of its pattern appends again. An ignored
+CAPTURE packet only sets ``stream_error``. A segment out of sequence counts as
+a failed pattern of its own and appends its indices in the same way when it
+ends, whether its trailer is good or bad or the packet is cut. The one
+exception is a later segment (``first_segment`` low) whose indices and valid
+flags equal those of the pattern that failed last, which appends nothing more.
+A first segment out of sequence always appends. A pattern whose first segment
+was lost is therefore still reported. A segment out of sequence is still
+shifted, with the shift numbers that its ``segment_start_shift`` gives, but it
+is not compared and its return field passes unchanged.
 
 Every compare result and fail-log entry carries the tag of the pattern whose
 shift produced it, and the pattern's verdict is applied by that tag, never by
@@ -1634,7 +1640,10 @@ same actions from APB.
 
 A request for an action that the node accepts in cycle t runs as a one-cycle
 action in cycle t+1, and the action is in progress in that cycle only. A
-REPAIR trailer and an APB write of ``ACTION`` are both requests.
+REPAIR trailer and an APB write of ``ACTION`` are both requests. Every field
+that the action changes takes its new value in cycle t+2, so a read or a
+STATUS word in cycle t+1 shows the state before the action on all of them, and
+one in cycle t+2 shows the state after it on all of them.
 
 A node refuses an action while an MBIST session or another action is in
 progress, and refuses codes 4 to 15 and a reserved bit that is set. A refusal
@@ -1950,6 +1959,11 @@ merge. Accesses complete in order, and one can start every cycle. An access
 that the master accepts in cycle c returns to it as a response in cycle
 c + ``NODE_COUNT`` + 2. Every access returns an error bit, and a read also
 returns data.
+
+An access that the master accepts in cycle c reaches node k in cycle c+k+1. A
+read returns the value that the register has in that cycle, and a write acts
+as a request in that cycle. A read therefore shows every change that the node
+makes at edge c+k+1 or earlier.
 
 The node that an access addresses sets the access's response bit, and so does
 every node for a broadcast. An access that returns with the response bit clear
@@ -2630,7 +2644,8 @@ Requests that meet
        trailer.
      - Which results the frame includes is free, and ``results_pending``
        shows that some are missing.
-   * - REPAIR action 3 within the settle time after a STREAM trailer.
+   * - REPAIR action 3 within the settle time after a STREAM trailer, or
+       while a STREAM or CAPTURE packet passes the node.
      - Which results of that packet survive the clear is free.
    * - An ingress error and a clear of the counters in one cycle.
      - The clear acts first, so the counter reads 1.
@@ -2701,6 +2716,16 @@ header was latched and stayed available for every word after it. For the rest
 of any other packet it behaves as bypassed, so it writes the unavailable word
 into the STATUS words it owns and delivers and commits nothing.
 
+Registers in the partition follow the same edges. After a power-off, an access
+that reaches the node in cycle e+1 or later answers with the error bit, and an
+action requested in cycle e does not run, because the partition is in reset in
+cycle e+1. After a power-on, an access that reaches the node in cycle e or
+earlier answers with the error bit, one in cycle e+4 or later is answered by
+the partition, and one in cycles e+1 to e+3 may get either answer. A write
+that answers with the error bit has no effect, and one that answers without it
+is taken, so the response tells software whether a write made right after
+power-on was taken.
+
 ``results_lost`` stays set, across further power cycles, until a unicast STATUS
 frame with ``clear_lost`` and a good trailer passes the available node, until
 APB clears it in node register ``INFO``, or until a core reset. This departs
@@ -2715,7 +2740,8 @@ Node enable
 completes at APB edge w changes the node's input after edge w, and the node
 applies it to the word that it latches at edge w+2 and later. A disabled node
 is bypassed and keeps its partition state, and its MBIST session stops as given
-in Test scheduler.
+in Test scheduler. The MBIST engine first sees the disable in cycle w+1, which
+is cycle t of that section.
 
 Mid-packet changes
 ------------------

@@ -50,6 +50,7 @@ module enf_scan_host
   enf_scan_cursor_t                                               frame_cursor_after;
   enf_scan_word_t                                                 frame_word;
   logic                                                           frame_cut;
+  logic                                                           frame_ignored_header;
 
   logic                                                           pattern_in_sequence;
   logic                                                           pattern_restart;
@@ -116,7 +117,8 @@ module enf_scan_host
       .frame_cursor               (frame_cursor),
       .frame_cursor_after         (frame_cursor_after),
       .frame_word                 (frame_word),
-      .frame_cut                  (frame_cut)
+      .frame_cut                  (frame_cut),
+      .frame_ignored_header       (frame_ignored_header)
   );
 
   // segments, verdicts, held pattern and lists
@@ -129,6 +131,7 @@ module enf_scan_host
       .frame_ring_data         (frame_ring_data),
       .frame_word              (frame_word),
       .frame_cut               (frame_cut),
+      .frame_ignored_header    (frame_ignored_header),
       .frame_chain_length      (frame_packet_config.chain.chain_length),
       .frame_return_lag        (frame_return_lag),
       .capture_pattern_done    (capture_done),
@@ -279,16 +282,20 @@ module enf_scan_host
 
   end
 
-  // status word bits, registered because they feed the status fill
+  // status word bits, registered because they feed the status fill. a clear of the results also
+  // drops them in the register, so that they fall in the same cycle as the state behind them and
+  // as the memory-test results.
   always_comb begin
-    flags_d                    = '0;
-    flags_d.results_pending    = shift_compare_busy || compare_busy || log_busy;
-    flags_d.scan_fail          = compare_sticky != '0;
-    flags_d.invalid_pattern    = pattern_invalid_count != '0;
-    flags_d.unobserved_pattern = pattern_unobserved_count != '0;
-    flags_d.capture_overrun    = pattern_capture_overrun;
-    flags_d.fail_log_overflow  = log_overflow != '0;
-    flags_d.stream_error       = pattern_stream_error;
+    flags_d                 = '0;
+    flags_d.results_pending = shift_compare_busy || compare_busy || log_busy;
+    if (!repair_scan_clear) begin
+      flags_d.scan_fail          = compare_sticky != '0;
+      flags_d.invalid_pattern    = pattern_invalid_count != '0;
+      flags_d.unobserved_pattern = pattern_unobserved_count != '0;
+      flags_d.capture_overrun    = pattern_capture_overrun;
+      flags_d.fail_log_overflow  = log_overflow != '0;
+      flags_d.stream_error       = pattern_stream_error;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -38,7 +38,8 @@ module enf_scan_host_frame
 
     // the same words in the cycle they sit in the hop register
     output enf_scan_word_t frame_word,
-    output logic           frame_cut
+    output logic           frame_cut,
+    output logic           frame_ignored_header
 );
 
   typedef enum logic [2:0] {
@@ -62,6 +63,7 @@ module enf_scan_host_frame
   packet_e                                  packet_q;
   logic                                     open_q;
   logic                                     ignored_prefix_q;
+  logic                                     ignored_header;
   logic                                     cut;
   logic                                     stream_open;
   enf_scan_phase_e                          phase;
@@ -173,6 +175,9 @@ module enf_scan_host_frame
     end
   end
 
+  assign ignored_header = in_header_valid &&
+      (packet_d == PACKET_IGNORED_STREAM || packet_d == PACKET_IGNORED_CAPTURE);
+
   assign stream_open = packet_q == PACKET_STREAM;
   assign phase = stream_open ? cursor_q.phase : PHASE_IDLE;
 
@@ -280,11 +285,13 @@ module enf_scan_host_frame
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_word <= '0;
-      frame_cut  <= 1'b0;
+      frame_word           <= '0;
+      frame_cut            <= 1'b0;
+      frame_ignored_header <= 1'b0;
     end else begin
-      frame_word <= word_d;
-      frame_cut  <= cut && stream_open;
+      frame_word           <= word_d;
+      frame_cut            <= cut && stream_open;
+      frame_ignored_header <= ignored_header;
     end
   end
 

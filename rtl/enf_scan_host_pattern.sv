@@ -15,6 +15,9 @@ module enf_scan_host_pattern
     input enf_scan_word_t frame_word,
     input logic           frame_cut,
 
+    // header of a packet that an mbist session makes the node ignore
+    input logic frame_ignored_header,
+
     // configuration of the stream packet in progress
     input logic [ShiftWidth-1:0] frame_chain_length,
     input logic [  LagWidth-1:0] frame_return_lag,
@@ -79,7 +82,6 @@ module enf_scan_host_pattern
   logic                                                           word_data;
   logic                                                           word_trailer;
   logic                                                           capture_accept;
-  logic                                                           capture_ignored;
 
   logic                                                           fail_active;
   logic                                                           fail_orphan;
@@ -159,8 +161,6 @@ module enf_scan_host_pattern
   assign word_trailer = frame_word.valid && frame_word.kind == SCAN_WORD_STREAM_TRAILER;
   assign capture_accept = frame_word.valid && frame_word.kind == SCAN_WORD_CAPTURE_TRAILER &&
       frame_word.trailer_ok && !frame_word.ignored;
-  assign capture_ignored = frame_word.valid && frame_word.kind == SCAN_WORD_CAPTURE_TRAILER &&
-      frame_word.trailer_ok && frame_word.ignored;
 
   // patterns named by a prefix, without its segment flags
   /* verilator lint_off UNUSEDSIGNAL */
@@ -413,7 +413,8 @@ module enf_scan_host_pattern
       stream_error_q    <= 1'b0;
       capture_overrun_q <= 1'b0;
     end else begin
-      if (sequence_error || word_prefix0 || capture_ignored) begin
+      // an ignored packet is reported at its header, whatever its trailer
+      if (sequence_error || frame_ignored_header) begin
         stream_error_q <= 1'b1;
       end
       if (capture_pattern_overrun) begin
