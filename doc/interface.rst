@@ -1810,7 +1810,7 @@ Repair commands come from CTRL packets and from register ``COMMAND``.
      - Nothing.
    * - 1
      - repair analyze
-     - Reads every available node and updates ``ANALYZE0`` to ``ANALYZE2``.
+     - Reads every node and updates ``ANALYZE0`` to ``ANALYZE2``.
    * - 2
      - repair burn
      - Analyzes, then burns one block.
@@ -1877,8 +1877,9 @@ programs the done bit and reads the header back. A mismatch stops the burn with
 
 A burn writes nothing when there is nothing to burn, when the block does not
 fit (the end of the array plus the block's words exceeds 256), or while
-``header_error`` is set. In the last case ``burn_done`` stays clear, and the
-command ends with the command error interrupt.
+``header_error`` is set. While ``header_error`` is set the burn is refused,
+also when there is nothing to burn, so ``burn_done`` and ``no_space`` stay clear
+and the command ends with the command error interrupt.
 
 After the programming, whether it verified or not, the distributor walks the
 new block's header through the load path, as a load would, and the end of the

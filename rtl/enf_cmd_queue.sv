@@ -10,11 +10,11 @@ module enf_cmd_queue
     input enf_command_req_t regs_fuse_command,
 
     // start and finish
-    input  logic       sched_fuse_active,
-    output logic       queue_dist_start,
-    output logic [3:0] queue_dist_command,
-    input  logic       dist_queue_done,
-    output logic       fuse_sched_hold,
+    input  logic                    sched_fuse_active,
+    output logic                    queue_dist_start,
+    output logic [CommandWidth-1:0] queue_dist_command,
+    input  logic                    dist_queue_done,
+    output logic                    fuse_sched_hold,
 
     // figures
     output logic [QueueLevelWidth-1:0] queue_status_level,
@@ -28,34 +28,34 @@ module enf_cmd_queue
   localparam int unsigned SessionSettleWidth = 4;
   localparam logic [SessionSettleWidth-1:0] SessionSettle = SessionSettleWidth'(8);
 
-  logic [        QueueDepth-1:0][3:0] entry_q;
-  logic [        QueueDepth-1:0][3:0] entry_d;
-  logic                               entry_enable;
-  logic [   QueueLevelWidth-1:0]      level_q;
-  logic [   QueueLevelWidth-1:0]      level_d;
-  logic                               running_q;
-  logic                               running_d;
+  logic [        QueueDepth-1:0][CommandWidth-1:0] entry_q;
+  logic [        QueueDepth-1:0][CommandWidth-1:0] entry_d;
+  logic                                            entry_enable;
+  logic [   QueueLevelWidth-1:0]                   level_q;
+  logic [   QueueLevelWidth-1:0]                   level_d;
+  logic                                            running_q;
+  logic                                            running_d;
 
-  logic                               packet_repair;
-  logic                               packet_undefined;
-  logic                               write_repair;
-  logic                               write_undefined;
-  logic                               packet_push;
-  logic                               write_push;
-  logic                               packet_overflow;
-  logic                               write_overflow;
-  logic                               start;
-  logic [SessionSettleWidth-1:0]      quiet_q;
-  logic                               quiet_enable;
-  logic [                   1:0]      undefined_count;
-  logic [                   1:0]      overflow_count;
-  logic [      CounterWidth-1:0]      undefined_q;
-  logic [      CounterWidth-1:0]      overflow_q;
-  logic [        CounterWidth:0]      undefined_sum;
-  logic [        CounterWidth:0]      overflow_sum;
-  logic                               error_q;
+  logic                                            packet_repair;
+  logic                                            packet_undefined;
+  logic                                            write_repair;
+  logic                                            write_undefined;
+  logic                                            packet_push;
+  logic                                            write_push;
+  logic                                            packet_overflow;
+  logic                                            write_overflow;
+  logic                                            start;
+  logic [SessionSettleWidth-1:0]                   quiet_q;
+  logic                                            quiet_enable;
+  logic [                   1:0]                   undefined_count;
+  logic [                   1:0]                   overflow_count;
+  logic [      CounterWidth-1:0]                   undefined_q;
+  logic [      CounterWidth-1:0]                   overflow_q;
+  logic [        CounterWidth:0]                   undefined_sum;
+  logic [        CounterWidth:0]                   overflow_sum;
+  logic                                            error_q;
 
-  function automatic logic is_repair(input logic [3:0] code);
+  function automatic logic is_repair(input logic [CommandWidth-1:0] code);
     return code >= CTRL_REPAIR_ANALYZE && code <= CTRL_LOAD_BIRA;
   endfunction
 
@@ -85,7 +85,9 @@ module enf_cmd_queue
     end
   end
 
-  assign start = !running_q && level_q != '0 && !sched_fuse_active && quiet_q == SessionSettle;
+  // the next command starts in the cycle of the done pulse, so busy drops for one cycle only
+  assign start = (!running_q || dist_queue_done) && level_q != '0 && !sched_fuse_active &&
+      quiet_q == SessionSettle;
 
   always_comb begin
     entry_d = entry_q;

@@ -71,7 +71,7 @@ module enf_ctrl_master
   // a word that comes back without the response bit was answered by no node, so it is an error
   assign return_resp.valid = 1'b1;
   assign return_resp.error = return_word.error || !return_word.response;
-  assign return_resp.data = return_word.data;
+  assign return_resp.data = return_resp.error ? '0 : return_word.data;
   assign return_fuse = return_word.valid && return_word.requester == CTRL_REQUESTER_FUSE;
   assign return_regs = return_word.valid && return_word.requester == CTRL_REQUESTER_APB;
 

@@ -39,34 +39,35 @@ module enf_fuse
     output logic                                   fuse_regs_error
 );
 
-  logic                       queue_dist_start;
-  logic [                3:0] queue_dist_command;
-  logic                       dist_queue_done;
-  logic [QueueLevelWidth-1:0] queue_status_level;
-  logic                       queue_regs_error;
-  logic                       dist_regs_error;
+  logic                                   queue_dist_start;
+  logic             [   CommandWidth-1:0] queue_dist_command;
+  logic                                   dist_queue_done;
+  logic             [QueueLevelWidth-1:0] queue_status_level;
+  logic                                   queue_regs_error;
+  logic                                   dist_regs_error;
 
-  logic                       dist_fuse_read_valid;
-  logic [  FuseAddrWidth-1:0] dist_fuse_read_addr;
-  logic                       fuse_dist_read_ready;
-  logic                       fuse_dist_data_valid;
-  logic [      WordWidth-1:0] fuse_dist_data;
-  logic                       dist_fuse_program_valid;
-  logic [  FuseAddrWidth-1:0] dist_fuse_program_addr;
-  logic [   FuseBitWidth-1:0] dist_fuse_program_bit;
-  logic                       fuse_dist_program_ready;
-  logic                       fuse_dist_program_done;
+  logic                                   dist_fuse_read_valid;
+  logic             [  FuseAddrWidth-1:0] dist_fuse_read_addr;
+  logic                                   fuse_dist_read_ready;
+  logic                                   fuse_dist_data_valid;
+  logic             [      WordWidth-1:0] fuse_dist_data;
+  logic                                   dist_fuse_program_valid;
+  logic             [  FuseAddrWidth-1:0] dist_fuse_program_addr;
+  logic             [   FuseBitWidth-1:0] dist_fuse_program_bit;
+  logic                                   fuse_dist_program_ready;
+  logic                                   fuse_dist_program_done;
 
-  logic [   FuseEndWidth-1:0] dist_status_end;
-  logic                       dist_status_load_done;
-  logic                       dist_status_load_error;
-  logic                       dist_status_header_error;
-  logic                       dist_status_busy;
-  logic                       dist_status_burn_done;
-  logic                       dist_status_burn_error;
-  logic                       dist_status_no_space;
-  logic                       dist_status_node_error;
-  logic [                3:0] dist_status_command;
+  logic             [   FuseEndWidth-1:0] dist_status_end;
+  logic                                   dist_status_load_done;
+  logic                                   dist_status_load_error;
+  logic                                   dist_status_header_error;
+  logic                                   dist_status_busy;
+  logic                                   dist_status_burn_done;
+  logic                                   dist_status_burn_error;
+  logic                                   dist_status_no_space;
+  logic                                   dist_status_node_error;
+  logic             [   CommandWidth-1:0] dist_status_command;
+  enf_fuse_status_t                       status;
 
   enf_cmd_queue u_queue (
       .clk                 (clk),
@@ -145,21 +146,23 @@ module enf_fuse
 
   // fuse status word
   always_comb begin
-    fuse_regs_status        = '0;
-    fuse_regs_status[8:0]   = dist_status_end;
-    fuse_regs_status[9]     = dist_status_load_done;
-    fuse_regs_status[10]    = dist_status_load_error;
-    fuse_regs_status[11]    = dist_status_header_error;
-    fuse_regs_status[12]    = dist_status_busy;
-    fuse_regs_status[13]    = dist_status_burn_done;
-    fuse_regs_status[14]    = dist_status_burn_error;
-    fuse_regs_status[15]    = dist_status_no_space;
-    fuse_regs_status[16]    = !ENABLE_BIRA;
-    fuse_regs_status[17]    = dist_status_node_error;
-    fuse_regs_status[20:18] = queue_status_level;
-    fuse_regs_status[24:21] = dist_status_command;
+    status              = '0;
+    status.array_end    = dist_status_end;
+    status.load_done    = dist_status_load_done;
+    status.load_error   = dist_status_load_error;
+    status.header_error = dist_status_header_error;
+    status.busy         = dist_status_busy;
+    status.burn_done    = dist_status_burn_done;
+    status.burn_error   = dist_status_burn_error;
+    status.no_space     = dist_status_no_space;
+    status.bira_absent  = !ENABLE_BIRA;
+    status.node_error   = dist_status_node_error;
+    status.queue_level  = queue_status_level;
+    status.command      = dist_status_command;
   end
 
-  assign fuse_regs_error = dist_regs_error || queue_regs_error;
+  assign fuse_regs_status = status;
+
+  assign fuse_regs_error  = dist_regs_error || queue_regs_error;
 
 endmodule

@@ -15,6 +15,7 @@ package enf_fuse_pkg;
   localparam int unsigned OutstandingWidth = 8;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueLevelWidth = 3;
+  localparam int unsigned CommandWidth = $bits(enf_ctrl_cmd_e);
 
   // parser window, one record plus one word fits with room to spare
   localparam int unsigned ParseBufferBits = 96;
@@ -36,9 +37,27 @@ package enf_fuse_pkg;
   localparam int unsigned PairAddressHigh = 16;
   localparam int unsigned PairFlag = 31;
 
-  // merge data bits
+  // merge and store removal data bits
   localparam int unsigned MergeEnableBit = 9;
   localparam int unsigned MergeFusedBit = 10;
+  localparam int unsigned RemoveMaskLsb = 8;
+
+  // fuse status word
+  typedef struct packed {
+    logic [6:0]                 reserved;
+    logic [CommandWidth-1:0]    command;
+    logic [QueueLevelWidth-1:0] queue_level;
+    logic                       node_error;
+    logic                       bira_absent;
+    logic                       no_space;
+    logic                       burn_error;
+    logic                       burn_done;
+    logic                       busy;
+    logic                       header_error;
+    logic                       load_error;
+    logic                       load_done;
+    logic [FuseEndWidth-1:0]    array_end;
+  } enf_fuse_status_t;
 
   typedef logic [FuseMemNumWidth-1:0] enf_fuse_mem_num_t;
 

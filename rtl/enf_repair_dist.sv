@@ -9,9 +9,9 @@ module enf_repair_dist
     input logic rst_n,
 
     // commands from the queue
-    input  logic       queue_dist_start,
-    input  logic [3:0] queue_dist_command,
-    output logic       dist_queue_done,
+    input  logic                    queue_dist_start,
+    input  logic [CommandWidth-1:0] queue_dist_command,
+    output logic                    dist_queue_done,
 
     // control ring
     output enf_ctrl_req_t  fuse_ctrl_req,
@@ -39,7 +39,7 @@ module enf_repair_dist
     output logic                                   dist_status_burn_error,
     output logic                                   dist_status_no_space,
     output logic                                   dist_status_node_error,
-    output logic [             3:0]                dist_status_command,
+    output logic [CommandWidth-1:0]                dist_status_command,
     output logic [CounterWidth-1:0]                dist_regs_load_cycles,
     output logic [             2:0][WordWidth-1:0] dist_regs_analyze,
     output logic                                   dist_regs_done,
@@ -53,7 +53,7 @@ module enf_repair_dist
   enf_dist_state_e                                       state_q;
   enf_dist_state_e                                       state_d;
   logic                                                  boot_q;
-  logic            [                 3:0]                command_q;
+  logic            [    CommandWidth-1:0]                command_q;
   logic                                                  command_enable;
   logic                                                  start_fire;
   logic                                                  finish;
@@ -465,8 +465,9 @@ module enf_repair_dist
     if (!rst_n) begin
       load_count_q <= '0;
     end else if (load_phase || start_fire) begin
+      // the start cycle of a command counts, as the first cycle out of reset does
       if (start_fire) begin
-        load_count_q <= '0;
+        load_count_q <= CounterWidth'(1);
       end else if (load_count_q != LoadCyclesMax) begin
         load_count_q <= load_count_q + 1'b1;
       end
@@ -566,7 +567,8 @@ module enf_repair_dist
     error_now = node_error_q;
     unique case (command_q)
       CTRL_LOAD_FUSE: error_now = error_now || load_error_q || header_error_q;
-      CTRL_REPAIR_BURN: error_now = error_now || burn_error_q || no_space_q || refused_q;
+      CTRL_REPAIR_BURN:
+      error_now = error_now || burn_error_q || no_space_q || refused_q || header_error_q;
       default: error_now = error_now;
     endcase
     if (!ENABLE_BIRA && command_q != CTRL_LOAD_FUSE) begin

@@ -90,6 +90,7 @@ module enf_repair_dist_analyze
   // totals and packer
   totals_t                                    totals_q;
   totals_t                                    totals_d;
+  logic                                       totals_enable;
   totals_t                                    snapshot_q;
   logic                                       snapshot_enable;
   logic                  [SkipCountWidth-1:0] skipped_q;
@@ -287,10 +288,13 @@ module enf_repair_dist_analyze
     end
   end
 
+  assign totals_enable = pack_write || encoded_valid_q || unrepairable_valid_q || node_rollback ||
+      control_analyze_start;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       totals_q <= '0;
-    end else begin
+    end else if (totals_enable) begin
       totals_q <= totals_d;
     end
   end

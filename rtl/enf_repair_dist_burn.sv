@@ -47,6 +47,7 @@ module enf_repair_dist_burn
   logic                   [    WordWidth-1:0] left_pick;
   logic                   [ FuseBitWidth-1:0] left_bit;
   logic                                       finish;
+  logic                                       step_enable;
   logic                                       mismatch;
   logic                                       done_q;
   logic                                       error_q;
@@ -153,6 +154,8 @@ module enf_repair_dist_burn
     end
   end
 
+  assign step_enable = state_q != BURN_IDLE || control_burn_start;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q      <= BURN_IDLE;
@@ -160,7 +163,7 @@ module enf_repair_dist_burn
       index_q      <= '0;
       target_q     <= '0;
       left_q       <= '0;
-    end else begin
+    end else if (step_enable) begin
       state_q      <= state_d;
       done_phase_q <= done_phase_d;
       index_q      <= index_d;

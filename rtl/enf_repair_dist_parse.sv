@@ -270,7 +270,7 @@ module enf_repair_dist_parse
     end else begin
       parse_ring_req.op = CTRL_RING_WRITE;
       parse_ring_req.addr = NodeRegStoreRemove;
-      parse_ring_req.data[8+:RepairSlots] = record_q.mask;
+      parse_ring_req.data[RemoveMaskLsb+:RepairSlots] = record_q.mask;
       parse_ring_req.data[MemIdWidth-1:0] = record_q.memory;
     end
   end

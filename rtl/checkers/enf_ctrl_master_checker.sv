@@ -133,6 +133,13 @@ module enf_ctrl_master_checker
   assert property (ctrl_regs_resp.valid ==
     (resp_expected.valid && resp_expected.requester == CTRL_REQUESTER_APB));
 
+  // an access answered with an error returns no data
+  a_fuse_error_data :
+  assert property (ctrl_fuse_resp.valid && ctrl_fuse_resp.error |-> ctrl_fuse_resp.data == '0);
+
+  a_regs_error_data :
+  assert property (ctrl_regs_resp.valid && ctrl_regs_resp.error |-> ctrl_regs_resp.data == '0);
+
   c_meet :
   cover property (fuse_ctrl_req.valid && regs_ctrl_req.valid);
 
