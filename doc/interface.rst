@@ -445,8 +445,8 @@ which the port is granted. After that, it is high while the port owns the ring,
 except that a word of a packet whose header has the return flag set waits while
 the ingress holds no egress credit. The ingress holds 96 credits after reset,
 spends one for every word of a returning AXI4-Stream packet that it admits
-(header, payload and trailer) and regains one for every word that leaves the
-AXI4-Stream egress FIFO. Words discarded after an error need no credit.
+(header, payload and trailer) and regains one for every word that transfers on
+``axis_out``. Words discarded after an error need no credit.
 
 The port has no register slice. ``axis_in_tready`` depends combinationally on
 ``axis_in_tvalid``, because a port with no owner is granted in the cycle of its
@@ -479,8 +479,8 @@ equals the CRC over the header and payload as received. When a packet stops
 early (error 7, 8 or 9), the ingress closes it with a trailer whose
 ``trailer_ok`` is low and whose data is zero. For error 8, the word with
 ``axis_in_tlast`` high becomes that trailer. A header that carries
-``axis_in_tlast`` with a length above zero never enters the ring and is counted
-as error 8 with that header. For error 7 the trailer takes the place of the idle
+``axis_in_tlast`` never enters the ring, whatever its length, and is counted as
+error 8 with that header. For error 7 the trailer takes the place of the idle
 word that completes the limit, and for error 9 the place of the cycle in which
 the abort is seen.
 After error 7 the remaining
@@ -2094,8 +2094,12 @@ its response returns, and ``apb_pslverr`` then reflects the error bit. With the
 first access cycle a, ``apb_pready`` is high in cycle a + ``NODE_COUNT`` + 3,
 so the transfer takes ``NODE_COUNT`` + 5 cycles with its setup cycle. It takes
 one cycle more when a distributor access enters the control ring in the same
-cycle. Every node-window read carries the page in register ``NODE_PAGE`` in
-data bits 3:0, and only register ``PAGE`` uses it.
+cycle. After a core reset the node window opens in cycle 6 (see Core reset), so
+that no access finds the partition of a powered node still held in reset. A
+node-window access whose first access cycle is earlier is handled as if it
+started in cycle 6, and its ``apb_pready`` is high in cycle ``NODE_COUNT`` + 9.
+Every node-window read carries the page in register ``NODE_PAGE`` in data bits
+3:0, and only register ``PAGE`` uses it.
 
 A write of ``ERROR_CLEAR`` or ``COMMAND`` that completes at edge w acts as a
 one-cycle pulse in cycle w. Every ``COMMAND`` write passes its code to the
@@ -2445,16 +2449,19 @@ third edge. Update-DR and Update-IR act on the rising edge that leaves the
 state.
 
 Update-DR of PACKET is ignored while the core is in reset and does not set the
-word-dropped bit. A word that finds the FIFO full is dropped and sets the
-word-dropped bit, which stays set until Test-Logic-Reset. A word whose
-Capture-DR loaded bit 0 with 1 is never dropped. The FIFO crosses into the core
-domain, where its words are offered to the ingress in order. The 8 words of the
-FIFO include the word that waits in the bridge's output register. A pushed word
-reaches the ingress 3 to 4 core cycles after its Update-DR. The fastest PACKET
-loop passes Capture-DR, 33 Shift-DR states, Exit1-DR, Update-DR and
-Select-DR-Scan, which sets the word rate given in Ownership. Status bits that
-come from the core domain are synchronized and can lag by a few ``tck``
-periods. Packets that the TAP bridge sends return on ``tp_out``.
+word-dropped bit. The ``tck`` side sees the end of a core reset through a
+two-flop synchronizer, so an Update-DR at one of the first three rising edges
+of ``tck`` after the core leaves reset is ignored in the same way. A word that
+finds the FIFO full is dropped and sets the word-dropped bit, which stays set
+until Test-Logic-Reset. A word whose Capture-DR loaded bit 0 with 1 is never
+dropped. The FIFO crosses into the core domain, where its words are offered to
+the ingress in order. The 8 words of the FIFO include the word that waits in
+the bridge's output register. A pushed word reaches the ingress 3 to 4 core
+cycles after its Update-DR. The fastest PACKET loop passes Capture-DR, 33
+Shift-DR states, Exit1-DR, Update-DR and Select-DR-Scan, which sets the word
+rate given in Ownership. Status bits that come from the core domain are
+synchronized and can lag by a few ``tck`` periods. Packets that the TAP bridge
+sends return on ``tp_out``.
 
 Errors
 ======
@@ -2674,10 +2681,11 @@ always-on parts of the nodes (repair registers, fused bits, unrepairable flags,
 reset value.
 
 Let edge 1 be the first rising edge of ``clk`` at which ``rst_n`` is sampled
-high. The core logic leaves reset after edge 2, the first APB transfer can
-complete at edge 3, and the fuse load starts. The ingress leaves reset four
-edges later, after edge 6, because a powered partition comes out of reset
-later than its router (see Partition power). The test port samples its first
+high. The core logic leaves reset after edge 2, the first APB transfer to a
+block register can complete at edge 3, and the fuse load starts. The ingress
+and the node window leave reset four edges later, after edge 6, because a
+powered partition comes out of reset later than its router (see Partition
+power). The test port samples its first
 word at edge 7, and the first AXI4-Stream transfer can complete at edge 7. A
 word sampled at edge 7 reaches node k at edge k+9, when every powered node is
 available.

@@ -67,27 +67,29 @@ module enf_regs
     WINDOW_RESPONSE
   } enf_window_state_e;
 
-  enf_apb_addr_t                     address;
-  logic                              access;
-  logic                              block_access;
-  logic                              window_access;
-  logic                              window_absent;
-  logic                              block_write;
-  logic              [WordWidth-1:0] block_rdata;
-  logic                              block_hit;
-  logic              [PageWidth-1:0] node_page;
-  enf_window_state_e                 window_state_q;
-  enf_window_state_e                 window_state_d;
-  enf_ctrl_req_t                     request_q;
-  enf_ctrl_req_t                     request_d;
-  logic                              request_enable;
-  logic                              ready;
-  logic                              error;
-  logic              [WordWidth-1:0] read_data;
+  enf_apb_addr_t                              address;
+  logic                                       access;
+  logic                                       block_access;
+  logic                                       window_access;
+  logic                                       window_absent;
+  logic                                       block_write;
+  logic              [         WordWidth-1:0] block_rdata;
+  logic                                       block_hit;
+  logic              [         PageWidth-1:0] node_page;
+  enf_window_state_e                          window_state_q;
+  enf_window_state_e                          window_state_d;
+  enf_ctrl_req_t                              request_q;
+  enf_ctrl_req_t                              request_d;
+  logic                                       request_enable;
+  logic                                       ready;
+  logic                                       error;
+  logic              [         WordWidth-1:0] read_data;
+  logic              [IngressResetStages-1:0] window_delay_q;
+  logic                                       window_open;
 
   // strobes, protection and the byte offset are ignored, and every write is a full word
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                              ignored;
+  logic                                       ignored;
   assign ignored = ^{apb_pstrb, apb_pprot, address.byte_offset};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -140,6 +142,18 @@ module enf_regs
       .irq                      (irq)
   );
 
+  // the window opens with the ingress, once powered partitions have left reset, so an early
+  // access waits instead of finding its partition registers in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_delay_q <= '0;
+    end else if (!window_open) begin
+      window_delay_q <= {window_delay_q[IngressResetStages-2:0], 1'b1};
+    end
+  end
+
+  assign window_open = window_delay_q[IngressResetStages-1];
+
   // node window through the control ring, one access outstanding
   always_comb begin
     window_state_d = window_state_q;
@@ -147,7 +161,7 @@ module enf_regs
     request_enable = 1'b0;
     unique case (window_state_q)
       WINDOW_IDLE: begin
-        if (window_access && !window_absent) begin
+        if (window_access && !window_absent && window_open) begin
           window_state_d = WINDOW_REQUEST;
           request_enable = 1'b1;
           request_d.valid = 1'b1;
@@ -176,7 +190,7 @@ module enf_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_state_q <= WINDOW_IDLE;
-    end else begin
+    end else if (window_state_q != window_state_d) begin
       window_state_q <= window_state_d;
     end
   end

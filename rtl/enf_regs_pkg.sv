@@ -32,7 +32,7 @@ package enf_regs_pkg;
   localparam logic [ApbAddrWidth-1:0] RegAnalyze2 = 16'h088;
   localparam logic [ApbAddrWidth-1:0] RegNodePage = 16'h090;
 
-  // the block space is paddr[14:0] in words
+  // block offset in words, paddr[14:2]
   localparam int unsigned BlockOffsetWidth = ApbAddrWidth - 3;
 
   localparam logic [15:0] IdMarker = 16'h454E;

@@ -1,23 +1,29 @@
 module enf_top_checker
   import enf_pkg::*;
+  import enf_ingress_pkg::*;
 #(
     parameter int unsigned NODE_COUNT  = 64,
     parameter bit          ENABLE_AXIS = 1'b1
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input enf_owner_e                     ingress_regs_owner,
-    input logic                           regs_ingress_lock_valid,
-    input enf_owner_e                     regs_ingress_lock_owner,
-    input logic                           tap_ingress_valid,
-    input logic                           ingress_tap_ready,
-    input logic                           axis_ingress_valid,
-    input logic                           ingress_axis_ready,
-    input enf_ring_word_t                 ring_head_word,
-    input enf_ring_word_t                 ring_tail_word,
-    input logic                           tp_out_valid,
-    input logic           [WordWidth-1:0] tp_out_data,
-    input logic                           egress_axis_valid
+    input logic                             clk,
+    input logic                             rst_n,
+    input enf_owner_e                       ingress_regs_owner,
+    input logic                             regs_ingress_lock_valid,
+    input enf_owner_e                       regs_ingress_lock_owner,
+    input logic                             tap_ingress_valid,
+    input logic                             ingress_tap_ready,
+    input logic                             tap_ingress_abort,
+    input logic                             axis_ingress_valid,
+    input logic                             ingress_axis_ready,
+    input enf_ring_word_t                   ring_head_word,
+    input enf_ring_word_t                   ring_tail_word,
+    input logic                             tp_out_valid,
+    input logic           [  WordWidth-1:0] tp_out_data,
+    input logic                             egress_axis_valid,
+    input logic                             axis_ingress_credit,
+    input logic                             ingress_credit_spend,
+    input logic                             ingress_credit_spend_q,
+    input logic           [CreditWidth-1:0] ingress_credit_count_q
 );
 
   // properties sample the reset synchronously, the design resets asynchronously
@@ -49,7 +55,7 @@ module enf_top_checker
   logic                           head_return_q;
   enf_source_e                    head_source_q;
   head_record_t                   head_record;
-  head_record_t                   head_history_q  [OutputLatency];
+  head_record_t                   head_history_q     [OutputLatency];
   // each tap of the history reads only some fields
   /* verilator lint_off UNUSEDSIGNAL */
   head_record_t                   tail_expected;
@@ -57,6 +63,9 @@ module enf_top_checker
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           output_to_tp;
   logic                           output_to_axis;
+  logic                           head_axis_returned;
+  int unsigned                    credit_head_q;
+  int unsigned                    credit_spent_q;
 
   enf_first_reset_monitor u_first_reset_monitor (
       .clk       (clk),
@@ -131,6 +140,42 @@ module enf_top_checker
   assign output_to_axis  = output_expected.valid && output_expected.returned &&
       output_expected.source == SRC_AXIS;
 
+  // egress credits, counted from the words at the head and from the spends at admission
+  assign head_axis_returned = head_record.valid && head_record.returned &&
+      head_record.source == SRC_AXIS;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_head_q  <= 0;
+      credit_spent_q <= 0;
+    end else begin
+      credit_head_q  <= credit_head_q + 32'(head_axis_returned) - 32'(axis_ingress_credit);
+      credit_spent_q <= credit_spent_q + 32'(ingress_credit_spend) - 32'(axis_ingress_credit);
+    end
+  end
+
+  a_credit_after_word :
+  assert property (@(posedge clk) disable iff (checks_off)
+    axis_ingress_credit |-> credit_head_q != 0);
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (checks_off)
+    credit_head_q <= 32'(CreditCount) && credit_head_q <= credit_spent_q);
+
+  a_credit_count :
+  assert property (@(posedge clk) disable iff (checks_off)
+    32'(ingress_credit_count_q) - 32'(ingress_credit_spend_q) + credit_spent_q ==
+    32'(CreditCount));
+
+  if (!ENABLE_AXIS) begin : g_no_axis_credit
+    a_no_spend :
+    assert property (@(posedge clk) disable iff (checks_off)
+      !ingress_credit_spend && !axis_ingress_credit);
+  end
+
+  c_credit_empty :
+  cover property (@(posedge clk) disable iff (checks_off) ingress_credit_count_q == '0);
+
   // ownership
   a_owner_through_none :
   assert property (@(posedge clk) disable iff (checks_off) ingress_regs_owner != $past(
@@ -155,6 +200,12 @@ module enf_top_checker
   a_tap_ready_owner :
   assert property (@(posedge clk) disable iff (checks_off)
     ingress_tap_ready |-> ingress_regs_owner inside {OWNER_NONE, OWNER_TAP});
+
+  // the owner takes a word every cycle, so the bridge fifo drains far faster than tck fills it
+  a_tap_owner_takes_word :
+  assert property (@(posedge clk) disable iff (checks_off)
+    ingress_regs_owner == OWNER_TAP && tap_ingress_valid && !tap_ingress_abort |->
+    ingress_tap_ready);
 
   a_axis_ready_owner :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -257,11 +308,16 @@ bind enf_top enf_top_checker #(
     .regs_ingress_lock_owner(regs_ingress_lock_owner),
     .tap_ingress_valid      (tap_ingress_word.valid),
     .ingress_tap_ready      (ingress_tap_ready),
+    .tap_ingress_abort      (tap_ingress_abort),
     .axis_ingress_valid     (axis_ingress_word.valid),
     .ingress_axis_ready     (ingress_axis_ready),
     .ring_head_word         (ring_word[0]),
     .ring_tail_word         (ring_word[NODE_COUNT]),
     .tp_out_valid           (tp_out_valid),
     .tp_out_data            (tp_out_data),
-    .egress_axis_valid      (egress_axis_word.valid)
+    .egress_axis_valid      (egress_axis_word.valid),
+    .axis_ingress_credit    (axis_ingress_credit),
+    .ingress_credit_spend   (u_ingress.frame_owner_spend),
+    .ingress_credit_spend_q (u_ingress.u_owner.credit_spend_q),
+    .ingress_credit_count_q (u_ingress.u_owner.credit_count_q)
 );
