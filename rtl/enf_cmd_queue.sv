@@ -73,7 +73,7 @@ module enf_cmd_queue
   assign write_push = write_repair && (level_q + QueueLevelWidth'(packet_push)) != FullLevel;
   assign write_overflow = write_repair && !write_push;
 
-  // A node's session stays in progress, and its last BIRA result is still on its way to the
+  // a node's session stays in progress, and its last BIRA result is still on its way to the
   // result store, for a few cycles after its grant drops. Commands wait until those have passed.
   assign quiet_enable = sched_fuse_active || quiet_q != SessionSettle;
 

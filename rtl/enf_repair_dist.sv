@@ -256,7 +256,7 @@ module enf_repair_dist
           state_d = DIST_BURN_PROGRAM;
         end
       end
-      // A failed block is walked as well, because only its header shows where the next
+      // a failed block is walked as well, because only its header shows where the next
       // burn may start.
       DIST_BURN_PROGRAM: begin
         if (burn_done) begin

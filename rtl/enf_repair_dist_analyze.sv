@@ -255,7 +255,7 @@ module enf_repair_dist_analyze
     end
   end
 
-  // The last memory's record is added in the first cycle of finishing, so the flush of the last
+  // the last memory's record is added in the first cycle of finishing, so the flush of the last
   // partial word waits for it.
   assign pack_flush = finishing_q && !encoded_valid_q && totals_q.pack_count != '0 &&
       totals_q.pack_count < PackWord;

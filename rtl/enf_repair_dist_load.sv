@@ -69,7 +69,7 @@ module enf_repair_dist_load
   assign header = enf_fuse_block_header_t'(fuse_load_data);
   assign header_zero = fuse_load_data == '0;
 
-  // A header whose programming was cut short is a strict subset of a good one, and every such
+  // a header whose programming was cut short is a strict subset of a good one, and every such
   // subset fails the complement check. Nothing after it was programmed, so it spans one word.
   assign header_partial = header.length_n != ~header.length && header.reserved == '0 &&
       !header.done;
@@ -84,7 +84,7 @@ module enf_repair_dist_load
   assign record_arrived = state_q == WALK_RECORD_WAIT && fuse_load_data_valid;
   assign more_words = words_left_q != FuseAddrWidth'(1);
 
-  // The next read leaves in the cycle of the answer, so a word costs its read latency plus one
+  // the next read leaves in the cycle of the answer, so a word costs its read latency plus one
   // cycle. This puts the header decode between fuse_read_data and the address register.
   always_comb begin
     state_d = state_q;

@@ -21,7 +21,7 @@ module enf_reset_sync #(
 
   assign rst_sync_n = release_q[STAGES-1];
 
-  // Logic that must see the reset as data reads this copy of the last stage, because the reset
+  // logic that must see the reset as data reads this copy of the last stage, because the reset
   // net is unbuffered before layout. The enable keeps synthesis from merging it with that stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -27,7 +27,7 @@ module enf_regs_checker
   // properties sample the reset synchronously, the design resets asynchronously
   /* verilator lint_off SYNCASYNCNET */
 
-  // A window access is ready in its cycle NODE_COUNT + 3, later by the cycles it waits for the
+  // a window access is ready in its cycle NODE_COUNT + 3, later by the cycles it waits for the
   // window to open after a reset and by one when the distributor takes the control ring first.
   localparam int unsigned WindowWait = NODE_COUNT + 3;
 

@@ -50,7 +50,7 @@ module enf_repair_dist_burn_checker
   a_pulse_in_block :
   assert property (burn_fuse_program_valid |-> index_q <= length_q);
 
-  // A word is programmed only once every word before it, header first, read back intact, so a
+  // a word is programmed only once every word before it, header first, read back intact, so a
   // reset can never leave record bits behind a header that is not complete.
   a_words_in_order :
   assert property (burn_fuse_program_valid && !done_phase_q |-> {1'b0, index_q} == verified_q);
