@@ -48,12 +48,6 @@ SIM_FLAGS := --cc --exe --main --timing --assert --verilate-jobs $(VERILATOR_JOB
 SIM_OPT ?= -O1
 SIM_MAKE_FLAGS = OPT_FAST=$(SIM_OPT) OPT_SLOW= OPT_GLOBAL=-Os
 
-# the node testbench's initial process holds every task of the bench inlined into one function of
-# about 19 MB, on which verilator's gate pass takes about ten minutes and an optimizing compile
-# about twenty, so that image is built without both
-IMAGE_FLAGS_unit_node := -fno-gate
-IMAGE_OPT_unit_node := -O0
-
 # the verilator runtime library is compiled once and copied into every image built with the same
 # switches, the others compile their own
 RUNTIME_DIR ?= $(SIM_DIR)/runtime
@@ -74,21 +68,44 @@ KYUPY_STAMP := $(VENV)/kyupy-$(KYUPY_VERSION)
 .PHONY: lint elab test targets images cores mutants synth clean
 
 # lint
-# each build is linted by both tools as separate jobs, so the 64-node verilator run sets the time
+# each build is linted by both tools as separate jobs. verilator flattens the design for its last
+# checks and spends several seconds there on every node instance, eight minutes at 64 nodes, so
+# it checks the default build in two runs. the first reads the 64-node build through elaboration
+# only (--json-only, output discarded), which makes the width, pin, unused and undriven checks on
+# every module at the shipped parameters. the second makes every check on the same build at eight
+# nodes, where the node is the same module. the checks on the flattened design (case coverage,
+# latches, ordering, combinational loops, reset use) thus see the ring-sized units (ingress,
+# register block, scheduler, fuse) at eight nodes only. the reduced builds are linted as shipped.
+LINT_ELAB_BUILDS := default
+LINT_FLAT_PARAMS_default := NODE_COUNT=8
+lint_flat_params = $(or $(LINT_FLAT_PARAMS_$(1)),$(PARAMS_$(1)))
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 LINT_VERILATOR_TARGETS := $(addsuffix -verilator,$(LINT_TARGETS))
+LINT_ELAB_TARGETS := $(LINT_ELAB_BUILDS:%=lint-%-verilator-elab)
 LINT_SLANG_TARGETS := $(addsuffix -slang,$(LINT_TARGETS))
-.PHONY: $(LINT_TARGETS) $(LINT_VERILATOR_TARGETS) $(LINT_SLANG_TARGETS)
+.PHONY: $(LINT_TARGETS) $(LINT_VERILATOR_TARGETS) $(LINT_ELAB_TARGETS) $(LINT_SLANG_TARGETS)
 
-lint: $(LINT_TARGETS)
+lint: $(LINT_TARGETS) lint-header
 
-$(LINT_TARGETS): lint-%: lint-%-verilator lint-%-slang
+# the c register header against the register tables of the specification
+.PHONY: lint-header
+lint-header:
+	@$(PYTHON) dv/enf_regs_check.py --spec doc/interface.rst --header include/enf_regs.h
+
+$(LINT_TARGETS): lint-%: lint-%-verilator lint-%-slang $$(filter lint-%-verilator-elab,$$(LINT_ELAB_TARGETS))
 	@echo "lint $*: clean"
 
 $(LINT_VERILATOR_TARGETS): lint-%-verilator:
-	@$(VERILATOR) --lint-only -Wall --quiet --top-module enf_top $(addprefix -G,$(PARAMS_$*)) \
-	  $(WAIVERS) $(DESIGN_LISTS) -f $(CHECKER_LIST) || { echo "lint $*: verilator FAILED"; exit 1; }
-	@echo "lint $*: verilator clean"
+	@$(VERILATOR) --lint-only -Wall --quiet --top-module enf_top $(addprefix -G,$(call lint_flat_params,$*)) \
+	  $(WAIVERS) $(DESIGN_LISTS) -f $(CHECKER_LIST) || { \
+	  echo "lint $*: verilator at $(call lint_flat_params,$*) FAILED"; exit 1; }
+	@echo "lint $*: verilator at $(call lint_flat_params,$*) clean"
+
+$(LINT_ELAB_TARGETS): lint-%-verilator-elab:
+	@$(VERILATOR) --json-only --json-only-output /dev/null --json-only-meta-output /dev/null -Wall --quiet \
+	  --top-module enf_top $(addprefix -G,$(PARAMS_$*)) $(WAIVERS) $(DESIGN_LISTS) -f $(CHECKER_LIST) || { \
+	  echo "lint $*: verilator elaboration at $(PARAMS_$*) FAILED"; exit 1; }
+	@echo "lint $*: verilator elaboration at $(PARAMS_$*) clean"
 
 $(LINT_SLANG_TARGETS): lint-%-slang:
 	@$(SLANG) -q -Werror --top enf_top $(addprefix -G ,$(PARAMS_$*)) \
@@ -175,7 +192,7 @@ define verilate
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "build $(notdir $(@D))"
-	@$(VERILATOR) $(SIM_FLAGS) $(IMAGE_FLAGS_$(notdir $(@D))) --top-module $(1) --Mdir $(@D) -o sim $(2) \
+	@$(VERILATOR) $(SIM_FLAGS) --top-module $(1) --Mdir $(@D) -o sim $(2) \
 	  > $(@D)/build.log 2>&1 || { \
 	  grep -E -A4 '%Error' $(@D)/build.log | head -n 40; \
 	  echo "build $(notdir $(@D)) FAILED, log in $(@D)/build.log"; \
@@ -184,8 +201,7 @@ define verilate
 	  "$$(cat $(RUNTIME_DIR)/switches)" ]; then \
 	  cp $(addprefix $(RUNTIME_DIR)/,$(RUNTIME_OBJECTS)) $(@D)/; \
 	fi
-	+@$(MAKE) --no-print-directory -C $(@D) -f V$(1).mk $(SIM_MAKE_FLAGS) \
-	  $(addprefix OPT_FAST=,$(IMAGE_OPT_$(notdir $(@D)))) >> $(@D)/build.log 2>&1 || { \
+	+@$(MAKE) --no-print-directory -C $(@D) -f V$(1).mk $(SIM_MAKE_FLAGS) >> $(@D)/build.log 2>&1 || { \
 	  grep -E -A4 'error' $(@D)/build.log | head -n 40; \
 	  echo "build $(notdir $(@D)) FAILED, log in $(@D)/build.log"; \
 	  exit 1; }
@@ -208,13 +224,23 @@ IMAGES := $(filter top_default,$(SUITE_IMAGES)) $(filter-out top_default,$(SUITE
 
 images: $(IMAGES:%=$(SIM_DIR)/%/sim)
 
-# benches of whole nodes with the default parameters link the node library as the top images do
+# benches of whole nodes with the default parameters link the node library as the top images do.
+# the scan-host bench places a node with and one without the comparator side by side, so it
+# links the libraries of the default and nocompare builds under their own module names.
 UNIT_NODE_BENCHES := node node_regs
+UNIT_NODE_PAIR_BENCHES := scan_host
+NODE_PAIR_BUILDS := default nocompare
+node_archive = $(abspath $(call node_lib,$(1))/libenf_node.a)
+node_module = $(call node_lib,$(1))/enf_$(notdir $(call node_lib,$(1))).sv
 unit_design = $(if $(filter $(1),$(UNIT_NODE_BENCHES)),$(TOP_DESIGN_FILES) \
-  $(call node_lib,default)/enf_node_wrapper.sv $(abspath $(call node_lib,default)/libenf_node.a),$(DESIGN_LISTS))
+  $(call node_lib,default)/enf_node_wrapper.sv $(call node_archive,default),$(if \
+  $(filter $(1),$(UNIT_NODE_PAIR_BENCHES)),$(TOP_DESIGN_FILES) \
+  $(foreach build,$(NODE_PAIR_BUILDS),$(call node_module,$(build)) $(call node_archive,$(build))),$(DESIGN_LISTS)))
+unit_libraries = $(if $(filter $(1),$(UNIT_NODE_BENCHES)),$(call node_lib,default)/libenf_node.a) \
+  $(if $(filter $(1),$(UNIT_NODE_PAIR_BENCHES)),$(foreach build,$(NODE_PAIR_BUILDS),$(call node_lib,$(build))/libenf_node.a))
 
 $(SIM_DIR)/unit_%/sim: $(RUNTIME_STAMP) $(DESIGN_DEPS) $(DV_SHARED) $$(wildcard dv/unit/$$*/*) \
-  $$(if $$(filter $$*,$$(UNIT_NODE_BENCHES)),$$(call node_lib,default)/libenf_node.a)
+  $$(call unit_libraries,$$*)
 	$(call verilate,tb_$*,$(call unit_design,$*) -f $(CHECKER_LIST) $(DV_SHARED) \
 	  $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp))
 
@@ -232,29 +258,34 @@ node_lib = $(SIM_DIR)/node_c$(call node_param,ENABLE_COMPARE,$(1))_b$(call node_
 # kept, because make would remove it as an intermediate of the top image
 .PRECIOUS: $(SIM_DIR)/node_%/libenf_node.a
 
-# node_c<compare>_b<bira>. the wrapper gets the node's parameters and refuses other values.
+# node_c<compare>_b<bira>. every library and its model class carry the folder's name, so that
+# one image can link two of them. the wrapper renames the module to enf_node, gets the node's
+# parameters and refuses other values.
 $(SIM_DIR)/node_%/libenf_node.a: $(DESIGN_DEPS)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "build node_$*"
 	@compare=$(patsubst c%,%,$(word 1,$(subst _, ,$*))); bira=$(patsubst b%,%,$(word 2,$(subst _, ,$*))); \
-	$(VERILATOR) $(NODE_LIB_FLAGS) --lib-create enf_node --top-module enf_node --Mdir $(@D) \
+	$(VERILATOR) $(NODE_LIB_FLAGS) --lib-create enf_node_$* --prefix Venf_node_$* --top-module enf_node --Mdir $(@D) \
 	  -GENABLE_COMPARE=$$compare -GENABLE_BIRA=$$bira $(DESIGN_LISTS) -f $(CHECKER_LIST) \
 	  > $(@D)/build.log 2>&1 || { \
 	  grep -E -A4 '%Error' $(@D)/build.log | head -n 40; \
 	  echo "build node_$* FAILED, log in $(@D)/build.log"; \
 	  exit 1; }; \
-	sed -e 's/^module enf_node (/module enf_node #(\n    parameter bit ENABLE_COMPARE = 1,\n    parameter bit ENABLE_BIRA = 1\n) (/' \
+	sed -e 's/^module enf_node_$* (/module enf_node #(\n    parameter bit ENABLE_COMPARE = 1,\n    parameter bit ENABLE_BIRA = 1\n) (/' \
+	  -e 's/-module "enf_node_$*"/-module "enf_node"/' \
 	  -e "s/^endmodule/    initial begin\n        if (ENABLE_COMPARE != $$compare || ENABLE_BIRA != $$bira) begin\n            \$$fatal(1, \"enf_node library built with other parameters\");\n        end\n    end\nendmodule/" \
-	  $(@D)/enf_node.sv > $(@D)/enf_node_wrapper.sv
+	  $(@D)/enf_node_$*.sv > $(@D)/enf_node_wrapper.sv
 	@grep -q 'parameter bit ENABLE_BIRA' $(@D)/enf_node_wrapper.sv && \
-	  grep -q 'library built with other parameters' $(@D)/enf_node_wrapper.sv || { \
+	  grep -q 'library built with other parameters' $(@D)/enf_node_wrapper.sv && \
+	  grep -q '^verilator_lib -module "enf_node"$$' $(@D)/enf_node_wrapper.sv || { \
 	  echo "build node_$* FAILED, the library wrapper has an unknown form"; \
 	  exit 1; }
-	+@$(MAKE) --no-print-directory -C $(@D) -f Venf_node.mk $(SIM_MAKE_FLAGS) libenf_node.a >> $(@D)/build.log 2>&1 || { \
+	+@$(MAKE) --no-print-directory -C $(@D) -f Venf_node_$*.mk $(SIM_MAKE_FLAGS) libenf_node_$*.a >> $(@D)/build.log 2>&1 || { \
 	  grep -E -A4 'error' $(@D)/build.log | head -n 40; \
 	  echo "build node_$* FAILED, log in $(@D)/build.log"; \
 	  exit 1; }
+	@mv $(@D)/libenf_node_$*.a $@
 
 # the expected responses are read at run time, so the images wait for the netlists only
 $(SIM_DIR)/top_%/sim: $(RUNTIME_STAMP) $$(call node_lib,$$*)/libenf_node.a $(DESIGN_DEPS) \
@@ -268,13 +299,35 @@ $(SIM_DIR)/model_selftest/sim: $(RUNTIME_STAMP) rtl/enf_pkg.sv $(wildcard dv/mod
 	$(call verilate,tb_model_selftest,rtl/enf_pkg.sv $(DV_SHARED) +incdir+dv/model dv/model/enf_dv_pkg.sv \
 	  dv/model/tb_model_selftest.sv dv/tb/enf_dpi.c)
 
-# an image that does not build fails its tests in the runner
+# tests
+# every test is a job of one make with the image builds, so that it starts once its image is
+# built and takes a job slot as a build does. the runner lists the tests by the build time of
+# their image and their own run time, longest first, and make builds the images in that order. a
+# test whose image or test cores did not build is reported as not run.
+TEST_RESULTS := $(BUILD)/tests/results
+TEST_FLAGS = --suite $(SUITE) --images $(SIM_DIR) --logs $(BUILD)/tests --estimates $(SUITE_TIMES)
+ifneq ($(filter test-jobs,$(MAKECMDGOALS)),)
+TEST_PLAN := $(shell $(PYTHON) dv/run_suite.py $(TEST_FLAGS) --plan)
+endif
+test_name = $(firstword $(subst :, ,$(1)))
+test_image = $(lastword $(subst :, ,$(1)))
+$(foreach entry,$(TEST_PLAN),$(eval $(TEST_RESULTS)/$(call test_name,$(entry)).tsv: \
+  $(SIM_DIR)/$(call test_image,$(entry))/sim $(if $(filter top_%,$(call test_image,$(entry))),$(CORE_PATTERNS))))
+
+.PHONY: test-jobs
+test-jobs: $(foreach entry,$(TEST_PLAN),$(TEST_RESULTS)/$(call test_name,$(entry)).tsv)
+
+$(TEST_RESULTS)/%.tsv:
+	@$(PYTHON) dv/run_suite.py $(TEST_FLAGS) --timeout $(TEST_TIMEOUT) --plusargs +core_patterns=$(CORE_DIR) \
+	  --job --only $* --results $@
+
+# without a job server from the calling make, the tests and builds run as TEST_JOBS jobs
 test:
-	@$(MAKE) --no-print-directory -k images cores || true
+	@rm -rf $(TEST_RESULTS)
+	@mkdir -p $(TEST_RESULTS)
+	+@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TEST_JOBS)) test-jobs || true
 	@status=0; \
-	$(PYTHON) dv/run_suite.py --suite $(SUITE) --images $(SIM_DIR) --logs $(BUILD)/tests \
-	  --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --estimates $(SUITE_TIMES) \
-	  --plusargs +core_patterns=$(CORE_DIR) || status=$$?; \
+	$(PYTHON) dv/run_suite.py $(TEST_FLAGS) --summary $(TEST_RESULTS) || status=$$?; \
 	grep -h -E '^TARGET1 (node_latency_summary|status_latency)' $(BUILD)/tests/top_latency.log 2>/dev/null | \
 	  sed -E 's/ header=[0-9a-f]+//' | sort | uniq -c; \
 	grep -h -E '^TARGET[34] ' $(BUILD)/tests/bira_target3.log $(BUILD)/tests/fuse_target4.log \

@@ -11,6 +11,8 @@ import time
 import zlib
 
 STATUSES = ("pass", "known")
+# rows of the durations file that give the build time of an image
+BUILD_PREFIX = "build:"
 FAIL_PATTERNS = (
     re.compile(r"TEST FAILED"),
     re.compile(r"%Error"),
@@ -54,17 +56,24 @@ def read_durations(path):
     return durations
 
 
-def run_order(tests, durations):
-    """Longest tests first, by measured or listed durations or, for a new test, by image."""
+def run_order(tests, durations, with_builds=False):
+    """Longest tests first, by measured or listed durations or, for a new test, by image.
+
+    make builds the images in the order of their tests, so with_builds adds the image's build time.
+    """
 
     def weight(test):
         if test["name"] in durations:
-            return durations[test["name"]]
-        if test["image"] == "top_default":
-            return 1000.0
-        if test["image"].startswith("top_"):
-            return 100.0
-        return 10.0
+            seconds = durations[test["name"]]
+        elif test["image"] == "top_default":
+            seconds = 1000.0
+        elif test["image"].startswith("top_"):
+            seconds = 100.0
+        else:
+            seconds = 10.0
+        if with_builds:
+            seconds += durations.get(BUILD_PREFIX + test["image"], 0.0)
+        return seconds
 
     return sorted(tests, key=weight, reverse=True)
 
@@ -109,6 +118,24 @@ def run_test(test, images, logs, timeout, extra_plusargs):
     return "pass", "", elapsed, log_path
 
 
+def read_results(folder, tests):
+    """Outcomes that make's test jobs wrote, one file a test."""
+    outcomes = {}
+    for test in tests:
+        path = os.path.join(folder, test["name"] + ".tsv")
+        if not os.path.isfile(path):
+            continue
+        with open(path, encoding="utf-8") as saved:
+            for line in saved:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) == 5 and fields[0] == test["name"]:
+                    try:
+                        outcomes[test["name"]] = (fields[2], fields[3], float(fields[4]))
+                    except ValueError:
+                        pass
+    return outcomes
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--suite", default="dv/tests/suite.txt")
@@ -117,11 +144,22 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=float, default=600.0)
     parser.add_argument("--only", action="append", default=[], help="run only this test")
-    parser.add_argument("--results", help="write name, status and outcome of each test here")
+    parser.add_argument("--results", help="write name, status, outcome, reason and run time of each "
+                        "test here")
     parser.add_argument("--estimates", help="test names and run times in seconds, tab-separated, "
-                        "for the run order of tests not yet run in this log folder")
+                        "for the run order of tests not yet run in this log folder, and image build "
+                        "times in rows named " + BUILD_PREFIX + "<image>")
     parser.add_argument("--plusargs", action="append", default=[],
                         help="plusargs added after those of every test, separated by spaces")
+    parser.add_argument("--plan", action="store_true",
+                        help="print name:image of every test, longest chain of image build and test "
+                        "first, and run nothing")
+    parser.add_argument("--job", action="store_true",
+                        help="run as a job of make: print the line of each test and write --results, "
+                        "but no closing lines and no durations")
+    parser.add_argument("--summary", metavar="FOLDER",
+                        help="run nothing, and print the closing lines from the <test>.tsv files that "
+                        "jobs wrote into this folder")
     args = parser.parse_args()
 
     if not os.path.isfile(args.suite):
@@ -129,8 +167,21 @@ def main():
         print("0 passed, 1 failed")
         return 1
     tests, problems = parse_suite(args.suite)
-    for problem in problems:
-        print(f"FAIL  {problem}")
+    durations_path = os.path.join(args.logs, "durations.tsv")
+    # the log folder keeps only measured times, so a refreshed estimate is not shadowed
+    measured = read_durations(durations_path)
+    durations = read_durations(args.estimates) if args.estimates else {}
+    durations.update(measured)
+    if args.plan:
+        print(" ".join(f"{test['name']}:{test['image']}"
+                       for test in run_order(tests, durations, with_builds=True)))
+        return 0
+
+    if not args.job:
+        for problem in problems:
+            print(f"FAIL  {problem}")
+    else:
+        problems = []
     if args.only:
         unknown = sorted(set(args.only) - {test["name"] for test in tests})
         for name in unknown:
@@ -140,26 +191,44 @@ def main():
     os.makedirs(args.logs, exist_ok=True)
     extra_plusargs = [arg for group in args.plusargs for arg in group.split()]
 
-    # the pool takes tests in submission order, so the longest start first
-    durations_path = os.path.join(args.logs, "durations.tsv")
-    durations = read_durations(args.estimates) if args.estimates else {}
-    durations.update(read_durations(durations_path))
     outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_test, test, args.images, args.logs, args.timeout,
-                               extra_plusargs): test
-                   for test in run_order(tests, durations)}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            outcome, reason, elapsed, log_path = future.result()
-            outcomes[test["name"]] = (outcome, reason)
-            durations[test["name"]] = elapsed
-            label = "PASS" if outcome == "pass" else "FAIL"
-            if test["status"] == "known":
-                label = "KNOWN"
-            detail = f"  {reason}" if reason else ""
-            where = f"  ({log_path})" if log_path and outcome != "pass" else ""
-            print(f"{label:5} {test['name']}  {elapsed:.1f} s{detail}{where}", flush=True)
+    if args.summary:
+        for name, (outcome, reason, elapsed) in read_results(args.summary, tests).items():
+            outcomes[name] = (outcome, reason, elapsed)
+            measured[name] = elapsed
+        for test in tests:
+            if test["name"] not in outcomes:
+                outcomes[test["name"]] = ("fail", "not run", 0.0)
+                label = "KNOWN" if test["status"] == "known" else "FAIL"
+                print(f"{label:5} {test['name']}  not run, image {test['image']} or the test cores "
+                      "did not build", flush=True)
+    else:
+        # the pool takes tests in submission order, so the longest start first
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            futures = {pool.submit(run_test, test, args.images, args.logs, args.timeout,
+                                   extra_plusargs): test
+                       for test in run_order(tests, durations)}
+            for future in concurrent.futures.as_completed(futures):
+                test = futures[future]
+                outcome, reason, elapsed, log_path = future.result()
+                outcomes[test["name"]] = (outcome, reason, elapsed)
+                measured[test["name"]] = elapsed
+                label = "PASS" if outcome == "pass" else "FAIL"
+                if test["status"] == "known":
+                    label = "KNOWN"
+                detail = f"  {reason}" if reason else ""
+                where = f"  ({log_path})" if log_path and outcome != "pass" else ""
+                print(f"{label:5} {test['name']}  {elapsed:.1f} s{detail}{where}", flush=True)
+
+    if args.results:
+        with open(args.results, "w", encoding="utf-8") as results:
+            for test in tests:
+                outcome, reason, elapsed = outcomes[test["name"]]
+                reason = " ".join(reason.split())
+                results.write(f"{test['name']}\t{test['status']}\t{outcome}\t{reason}\t"
+                              f"{elapsed:.1f}\n")
+    if args.job:
+        return 0
 
     passed = sum(1 for test in tests
                  if test["status"] == "pass" and outcomes[test["name"]][0] == "pass")
@@ -169,14 +238,8 @@ def main():
     known = [test for test in tests if test["status"] == "known"]
 
     with open(durations_path, "w", encoding="utf-8") as saved:
-        for name, elapsed in sorted(durations.items()):
+        for name, elapsed in sorted(measured.items()):
             saved.write(f"{name}\t{elapsed:.1f}\n")
-
-    if args.results:
-        with open(args.results, "w", encoding="utf-8") as results:
-            for test in tests:
-                outcome, reason = outcomes[test["name"]]
-                results.write(f"{test['name']}\t{test['status']}\t{outcome}\t{reason}\n")
 
     if known:
         listed = ", ".join(

@@ -10,19 +10,14 @@ module enf_sram_bank
     output enf_mem_desc_t   [NODE_COUNT-1:0][MemPerNode-1:0]                   mem_desc
 );
 
-  for (genvar node = 0; node < NODE_COUNT; node++) begin : g_node
-    for (genvar memory = 0; memory < MemPerNode; memory++) begin : g_memory
-      enf_sram_model #(
-          .NODE  (node),
-          .MEMORY(memory)
-      ) u_sram (
-          .clk       (clk),
-          .mem_req   (mem_req[node][memory]),
-          .mem_repair(mem_repair[node][memory]),
-          .mem_rdata (mem_rdata[node][memory]),
-          .mem_desc  (mem_desc[node][memory])
-      );
-    end
-  end
+  enf_sram_model #(
+      .NODE_COUNT(NODE_COUNT)
+  ) u_sram (
+      .clk       (clk),
+      .mem_req   (mem_req),
+      .mem_repair(mem_repair),
+      .mem_rdata (mem_rdata),
+      .mem_desc  (mem_desc)
+  );
 
 endmodule

@@ -198,1572 +198,1677 @@ module tb_node;
     forever #(HalfPeriod) clk = ~clk;
   end
 
-  // packet building
-  function automatic logic [WordWidth-1:0] make_header(
-      input enf_opcode_e opcode, input enf_dest_mode_e mode, input int unsigned dest, input bit ret,
-      input int unsigned length);
-    enf_header_t header;
-    header.opcode = opcode;
-    header.dest_mode = mode;
-    header.dest = 6'(dest);
-    header.ret = ret;
-    header.reserved = '0;
-    header.length = LengthWidth'(length);
-    return header;
-  endfunction
+  // the bench is a class, because verilator inlines every task of a module into its caller
+  class node_bench;
 
-  function automatic logic [WordWidth-1:0] slice_word(
-      input int unsigned stim, input int unsigned width, input int unsigned exp_offset,
-      input int unsigned mask_offset, input int unsigned ret_offset, input int unsigned mode);
-    return {6'd0, 2'(mode), 5'(ret_offset), 5'(mask_offset), 5'(exp_offset), 4'(width), 5'(stim)};
-  endfunction
+    // packet building
+    function logic [WordWidth-1:0] make_header(input enf_opcode_e opcode,
+                                               input enf_dest_mode_e mode, input int unsigned dest,
+                                               input bit ret, input int unsigned length);
+      enf_header_t header;
+      header.opcode = opcode;
+      header.dest_mode = mode;
+      header.dest = 6'(dest);
+      header.ret = ret;
+      header.reserved = '0;
+      header.length = LengthWidth'(length);
+      return header;
+    endfunction
 
-  function automatic logic [WordWidth-1:0] chain_word(
-      input int unsigned length, input int unsigned chains, input int unsigned div);
-    return {2'd0, 7'(div), 7'(chains), 16'(length)};
-  endfunction
+    function logic [WordWidth-1:0] slice_word(
+        input int unsigned stim, input int unsigned width, input int unsigned exp_offset,
+        input int unsigned mask_offset, input int unsigned ret_offset, input int unsigned mode);
+      return {6'd0, 2'(mode), 5'(ret_offset), 5'(mask_offset), 5'(exp_offset), 4'(width), 5'(stim)};
+    endfunction
 
-  function automatic logic [WordWidth-1:0] capture_word(
-      input int unsigned settle, input int unsigned pulses, input int unsigned spacing,
-      input logic [GroupCount-1:0] groups);
-    return {groups, 5'(spacing), 3'(pulses), 8'(settle)};
-  endfunction
+    function logic [WordWidth-1:0] chain_word(input int unsigned length, input int unsigned chains,
+                                              input int unsigned div);
+      return {2'd0, 7'(div), 7'(chains), 16'(length)};
+    endfunction
 
-  function automatic enf_ring_word_t ring(input enf_kind_e kind, input logic [WordWidth-1:0] data,
-                                          input bit trailer_ok, input enf_source_e source);
-    enf_ring_word_t word;
-    word.valid = 1'b1;
-    word.kind = kind;
-    word.trailer_ok = kind == KIND_TRAILER ? trailer_ok : 1'b0;
-    word.source = source;
-    word.data = data;
-    return word;
-  endfunction
+    function logic [WordWidth-1:0] capture_word(
+        input int unsigned settle, input int unsigned pulses, input int unsigned spacing,
+        input logic [GroupCount-1:0] groups);
+      return {groups, 5'(spacing), 3'(pulses), 8'(settle)};
+    endfunction
 
-  // edge at which the next queued word is latched by node 0
-  function automatic longint next_edge();
-    return edge_count + 2 + longint'(drive_queue.size());
-  endfunction
+    function enf_ring_word_t ring(input enf_kind_e kind, input logic [WordWidth-1:0] data,
+                                  input bit trailer_ok, input enf_source_e source);
+      enf_ring_word_t word;
+      word.valid = 1'b1;
+      word.kind = kind;
+      word.trailer_ok = kind == KIND_TRAILER ? trailer_ok : 1'b0;
+      word.source = source;
+      word.data = data;
+      return word;
+    endfunction
 
-  function automatic void push_word(input enf_ring_word_t word, input logic [3:0] opcode);
-    queued_word_t item;
-    item.word = word;
-    item.opcode = opcode;
-    drive_queue.push_back(item);
-  endfunction
+    // edge at which the next queued word is latched by node 0
+    function longint next_edge();
+      return edge_count + 2 + longint'(drive_queue.size());
+    endfunction
 
-  function automatic void queue_idle(input int unsigned count);
-    repeat (count) push_word('0, '0);
-  endfunction
+    function void push_word(input enf_ring_word_t word, input logic [3:0] opcode);
+      queued_word_t item;
+      item.word   = word;
+      item.opcode = opcode;
+      drive_queue.push_back(item);
+    endfunction
 
-  function automatic void idle_until(input longint edge_number);
-    while (next_edge() < edge_number) queue_idle(1);
-  endfunction
+    function void queue_idle(input int unsigned count);
+      repeat (count) push_word('0, '0);
+    endfunction
 
-  // returns the node 0 edge of every word, header first and trailer last
-  function automatic void queue_packet(input logic [WordWidth-1:0] header,
-                                       input word_queue_t payload, input bit trailer_ok,
-                                       input int unsigned idle_percent, output longint edges[$]);
-    logic [WordWidth-1:0] crc;
-    enf_source_e source;
-    logic [3:0] opcode;
-    opcode = header[31:28];
-    source = enf_source_e'($urandom_range(0, 2));
-    edges.delete();
+    function void idle_until(input longint edge_number);
+      while (next_edge() < edge_number) queue_idle(1);
+    endfunction
 
-    // capture sequences and result settling need their gaps before the next header
-    idle_until(capture_queue_edge + CaptureGap);
-    if (opcode == OP_STATUS || opcode == OP_REPAIR) idle_until(stream_queue_edge + SettleGap);
+    // returns the node 0 edge of every word, header first and trailer last
+    function void queue_packet(input logic [WordWidth-1:0] header, input word_queue_t payload,
+                               input bit trailer_ok, input int unsigned idle_percent,
+                               output longint edges[$]);
+      logic [WordWidth-1:0] crc;
+      enf_source_e source;
+      logic [3:0] opcode;
+      opcode = header[31:28];
+      source = enf_source_e'($urandom_range(0, 2));
+      edges.delete();
 
-    crc = crc32_word(CrcInit, header);
-    edges.push_back(next_edge());
-    push_word(ring(KIND_HEADER, header, 1'b0, source), opcode);
-    foreach (payload[i]) begin
-      while ($urandom_range(0, 99) < idle_percent) queue_idle(1);
-      crc = crc32_word(crc, payload[i]);
+      // capture sequences and result settling need their gaps before the next header
+      idle_until(capture_queue_edge + CaptureGap);
+      if (opcode == OP_STATUS || opcode == OP_REPAIR) idle_until(stream_queue_edge + SettleGap);
+
+      crc = crc32_word(CrcInit, header);
       edges.push_back(next_edge());
-      push_word(ring(KIND_PAYLOAD, payload[i], 1'b0, source), opcode);
-    end
-    while ($urandom_range(0, 99) < idle_percent) queue_idle(1);
-    edges.push_back(next_edge());
-    push_word(ring(KIND_TRAILER, trailer_ok ? crc ^ CrcFinalXor : crc, trailer_ok, source), opcode);
-    if (opcode == OP_STREAM) stream_queue_edge = next_edge();
-    if (opcode == OP_CAPTURE) capture_queue_edge = next_edge();
-  endfunction
-
-  function automatic word_queue_t random_payload(input int unsigned length);
-    word_queue_t payload;
-    repeat (length) payload.push_back($urandom());
-    return payload;
-  endfunction
-
-  function automatic word_queue_t status_payload(input int unsigned page, input bit clear,
-                                                 input int unsigned length);
-    word_queue_t payload;
-    payload = random_payload(length);
-    payload[0] = {clear, 27'($urandom()), 4'(page)};
-    return payload;
-  endfunction
-
-  // events are applied before the word that the same edge latches
-  function automatic void schedule(input longint edge_number, input event_kind_e kind,
-                                   input int unsigned slot, input bit value);
-    tb_event_t item;
-    if (edge_number <= edge_count + 1) begin
-      fail($sformatf("event for edge %0d scheduled too late at edge %0d", edge_number, edge_count));
-    end
-    item.edge_number = edge_number;
-    item.kind = kind;
-    item.slot = slot;
-    item.value = value;
-    events.push_back(item);
-  endfunction
-
-  function automatic void apply_events();
-    tb_event_t later[$];
-    foreach (events[i]) begin
-      if (events[i].edge_number != edge_count + 1) begin
-        later.push_back(events[i]);
-        continue;
+      push_word(ring(KIND_HEADER, header, 1'b0, source), opcode);
+      foreach (payload[i]) begin
+        while ($urandom_range(0, 99) < idle_percent) queue_idle(1);
+        crc = crc32_word(crc, payload[i]);
+        edges.push_back(next_edge());
+        push_word(ring(KIND_PAYLOAD, payload[i], 1'b0, source), opcode);
       end
-      unique case (events[i].kind)
-        EVENT_POWER: begin
-          if (events[i].value && !node_power_on[events[i].slot]) begin
-            power_on_edge[events[i].slot] = edge_count + 1;
-          end
-          node_power_on[events[i].slot] = events[i].value;
+      while ($urandom_range(0, 99) < idle_percent) queue_idle(1);
+      edges.push_back(next_edge());
+      push_word(ring(KIND_TRAILER, trailer_ok ? crc ^ CrcFinalXor : crc, trailer_ok, source),
+                opcode);
+      if (opcode == OP_STREAM) stream_queue_edge = next_edge();
+      if (opcode == OP_CAPTURE) capture_queue_edge = next_edge();
+    endfunction
+
+    function word_queue_t random_payload(input int unsigned length);
+      word_queue_t payload;
+      repeat (length) payload.push_back($urandom());
+      return payload;
+    endfunction
+
+    function word_queue_t status_payload(input int unsigned page, input bit clear,
+                                         input int unsigned length);
+      word_queue_t payload;
+      payload = random_payload(length);
+      payload[0] = {clear, 27'($urandom()), 4'(page)};
+      return payload;
+    endfunction
+
+    // events are applied before the word that the same edge latches
+    function void schedule(input longint edge_number, input event_kind_e kind,
+                           input int unsigned slot, input bit value);
+      tb_event_t item;
+      if (edge_number <= edge_count + 1) begin
+        fail($sformatf("event for edge %0d scheduled too late at edge %0d", edge_number, edge_count
+             ));
+      end
+      item.edge_number = edge_number;
+      item.kind = kind;
+      item.slot = slot;
+      item.value = value;
+      events.push_back(item);
+    endfunction
+
+    function void apply_events();
+      tb_event_t later[$];
+      foreach (events[i]) begin
+        if (events[i].edge_number != edge_count + 1) begin
+          later.push_back(events[i]);
+          continue;
         end
-        EVENT_ENABLE: regs_node_enable[events[i].slot] = events[i].value;
-        default: begin
-          rst_n = events[i].value;
-          if (!events[i].value) begin
-            drive_queue.delete();
-            ctrl_queue.delete();
-            reset_count++;
-          end else begin
-            release_edge = edge_count + 1;
-            for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-              if (node_power_on[slot]) power_on_edge[slot] = edge_count + 1;
+        unique case (events[i].kind)
+          EVENT_POWER: begin
+            if (events[i].value && !node_power_on[events[i].slot]) begin
+              power_on_edge[events[i].slot] = edge_count + 1;
+            end
+            node_power_on[events[i].slot] = events[i].value;
+          end
+          EVENT_ENABLE: regs_node_enable[events[i].slot] = events[i].value;
+          default: begin
+            rst_n = events[i].value;
+            if (!events[i].value) begin
+              drive_queue.delete();
+              ctrl_queue.delete();
+              reset_count++;
+            end else begin
+              release_edge = edge_count + 1;
+              for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+                if (node_power_on[slot]) power_on_edge[slot] = edge_count + 1;
+              end
+            end
+          end
+        endcase
+      end
+      events = later;
+    endfunction
+
+    // a header is held back while it would reach a node inside its power-on window
+    function bit header_blocked(input longint edge_number);
+      longint reach;
+      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+        reach = edge_number + slot;
+        if (reach >= power_on_edge[slot] + 2 && reach <= power_on_edge[slot] + 4) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit command_opcode(input logic [3:0] opcode);
+      return opcode == OP_CFG || opcode == OP_CAPTURE || opcode == OP_MBIST || opcode == OP_REPAIR;
+    endfunction
+
+    function void drive_next();
+      enf_ring_word_t word;
+      enf_ctrl_word_t access;
+      logic [3:0] opcode;
+      word   = '0;
+      opcode = '0;
+      if (rst_n && edge_count + 1 >= release_edge + FirstWordEdge && drive_queue.size() != 0) begin
+        if (defer_headers && drive_queue[0].word.valid && drive_queue[0].word.kind == KIND_HEADER &&
+            header_blocked(
+                edge_count + 1
+            )) begin
+          deferred_headers++;
+        end else begin
+          word   = drive_queue[0].word;
+          opcode = drive_queue[0].opcode;
+          void'(drive_queue.pop_front());
+        end
+      end
+      if (word.valid && word.kind == KIND_HEADER) begin
+        last_header_edge = edge_count + 1;
+        stream_open = opcode == OP_STREAM;
+      end
+      if (word.valid && word.kind == KIND_TRAILER && command_opcode(opcode)) begin
+        last_command_edge = edge_count + 1;
+      end
+      if (word.valid && word.kind == KIND_TRAILER && opcode == OP_STREAM) begin
+        last_stream_edge = edge_count + 1;
+      end
+      if (word.valid && word.kind == KIND_TRAILER && opcode == OP_MBIST) begin
+        last_mbist_edge = edge_count + 1;
+      end
+      ring_word[0] = word;
+
+      access = '0;
+      if (rst_n && edge_count + 1 >= release_edge + FirstAccessEdge) begin
+        if (edge_count + 1 == release_edge + FirstAccessEdge) begin
+          ctrl_queue.delete();
+          ctrl_queue.push_back(first_access());
+          ctrl_first_accesses++;
+        end
+        if (ctrl_queue.size() != 0) access = ctrl_queue.pop_front();
+        if (ctrl_queue.size() == 0 && ctrl_traffic) random_access();
+        if (access.valid) begin
+          unique case (access.op)
+            CTRL_RING_READ: ctrl_reads++;
+            CTRL_RING_WRITE: ctrl_writes++;
+            CTRL_RING_BCAST: ctrl_broadcasts++;
+            default: ctrl_merges++;
+          endcase
+        end
+      end
+      ctrl_word[0] = access;
+    endfunction
+
+    // control-ring stimulus
+    function enf_ctrl_word_t make_access(input enf_ctrl_ring_op_e op, input int unsigned node,
+                                         input int unsigned addr, input logic [WordWidth-1:0] data);
+      enf_ctrl_word_t access;
+      access = '0;
+      access.valid = 1'b1;
+      access.requester = enf_ctrl_requester_e'($urandom_range(0, 1));
+      access.op = op;
+      access.node = 6'(node);
+      access.addr = 7'(addr);
+      access.data = data;
+      return access;
+    endfunction
+
+    function enf_ctrl_word_t first_access();
+      return make_access(CTRL_RING_READ, NodeIds[$urandom_range(0, NodeTotal-1)],
+                         $urandom_range(0, 1), $urandom());
+    endfunction
+
+    function int unsigned slot_of(input int unsigned node);
+      foreach (NodeIds[slot]) if (NodeIds[slot] == node) return slot;
+      return NodeTotal;
+    endfunction
+
+    // data-ring commands and stream trailers near an access make its order at the node uncertain
+    function bit command_near(input bit with_stream);
+      if (edge_count < last_command_edge + CommandGap) return 1'b1;
+      if (with_stream && stream_open) return 1'b1;
+      foreach (models[slot]) if (edge_count < models[slot].capture_done + 4) return 1'b1;
+      if (with_stream && edge_count < last_stream_edge + SettleGap) return 1'b1;
+      for (int unsigned i = 0; i < drive_queue.size() && i < CommandGap; i++) begin
+        if (drive_queue[i].word.valid && command_opcode(drive_queue[i].opcode)) return 1'b1;
+        if (with_stream && drive_queue[i].word.valid && drive_queue[i].opcode == OP_STREAM) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // the cycle in which the engine sees a disable is not specified, so a disable near an MBIST
+    // trailer may or may not stop its session
+    function bit mbist_near();
+      if (edge_count < last_mbist_edge + MbistGap) return 1'b1;
+      foreach (drive_queue[i]) begin
+        if (drive_queue[i].word.valid && drive_queue[i].opcode == OP_MBIST) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit power_quiet(input int unsigned node, input bit every);
+      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+        if (!every && NodeIds[slot] != node) continue;
+        if (models[slot].power_unsure(edge_count + 1)) return 1'b0;
+        if (node_power_on[slot] != models[slot].power_history[0]) return 1'b0;
+        foreach (events[i])
+        if (events[i].kind == EVENT_POWER && events[i].slot == slot) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function bit every_partition_on();
+      foreach (models[slot]) begin
+        if (models[slot].partition_off || models[slot].power_unsure(edge_count + 1)) return 1'b0;
+        if (!node_power_on[slot]) return 1'b0;
+      end
+      foreach (events[i]) if (events[i].kind == EVENT_POWER) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function int unsigned random_register(input bit write);
+      int unsigned pick = $urandom_range(0, 99);
+      if (pick < 8) return 0;
+      if (pick < 16) return write ? 2 : 1;
+      if (pick < 24) return $urandom_range(2, 5);
+      if (pick < 28) return $urandom_range(6, 7);
+      if (pick < 40) return $urandom_range(8, 10);
+      if (pick < 50) return write ? 11 : $urandom_range(11, 13);
+      if (pick < 58) return write ? 12 : $urandom_range(14, 15);
+      if (pick < 78) return $urandom_range(16, 31);
+      if (pick < 82) return $urandom_range(32, 63);
+      return $urandom_range(64, 127);
+    endfunction
+
+    function logic [WordWidth-1:0] random_action();
+      if ($urandom_range(0, 9) == 0) return $urandom();
+      if ($urandom_range(0, 9) == 0) return 32'($urandom_range(4, 15));
+      return 32'($urandom_range(0, 3));
+    endfunction
+
+    function logic [WordWidth-1:0] write_data(input int unsigned register);
+      logic [WordWidth-1:0] cfg[3];
+      case (register)
+        0: return {$urandom()} & 32'hFFFF_FEFF | ($urandom_range(0, 1) << 9);
+        3: return $urandom();
+        8, 9, 10: begin
+          random_cfg(cfg);
+          return cfg[register-8];
+        end
+        11: return {$urandom()} & ~32'd1 | 32'($urandom_range(0, 3) != 0);
+        12: return random_action();
+        default: return $urandom();
+      endcase
+    endfunction
+
+    function void random_access();
+      int unsigned pick;
+      int unsigned node;
+      int unsigned register;
+      logic [WordWidth-1:0] data;
+      enf_ctrl_ring_op_e op;
+      bit effect;
+
+      if ($urandom_range(0, 99) >= 30) return;
+      pick = $urandom_range(0, 99);
+      node = $urandom_range(0, 9) == 0 ? AbsentId : NodeIds[$urandom_range(0, NodeTotal-1)];
+      if (pick < 45) begin
+        op = CTRL_RING_READ;
+        register = random_register(1'b0);
+        data = $urandom();
+      end else if (pick < 80) begin
+        op = pick < 70 ? CTRL_RING_WRITE : CTRL_RING_BCAST;
+        register = random_register(1'b1);
+        data = write_data(register);
+      end else begin
+        op = CTRL_RING_MERGE;
+        register = $urandom_range(0, 127);
+        data = {
+          21'($urandom()), $urandom_range(0, 3) == 0, $urandom_range(0, 1) == 1, 9'($urandom())
+        };
+      end
+
+      // writes whose order against a packet or a power change is not fixed are sent as reads
+      effect = op == CTRL_RING_MERGE ||
+          (op != CTRL_RING_READ && (register == 0 || register == 5 || (register >= 8 && register <= 13)));
+      if (op == CTRL_RING_BCAST && node_model::register_part(
+              register
+          ) == 2 && !every_partition_on()) begin
+        op = CTRL_RING_READ;
+      end
+      if (effect && (command_near(
+              op != CTRL_RING_MERGE && ((register == 12 && data == 3) || register == 11)
+          ) || !power_quiet(
+              node, op == CTRL_RING_BCAST
+          ))) begin
+        op = CTRL_RING_READ;
+      end
+      ctrl_queue.push_back(make_access(op, node, register, data));
+      if (effect && op != CTRL_RING_READ) last_effect_edge = edge_count;
+
+      // a second action right behind the first, a clear of results only where a first could be one
+      if (op != CTRL_RING_READ && register == 12 && $urandom_range(0, 3) == 0) begin
+        data = random_action() & 32'h3;
+        if (data == 3 && command_near(1'b1)) data = 32'd2;
+        ctrl_queue.push_back(make_access(op, node, register, data));
+      end
+    endfunction
+
+    // reference step for the rising edge just taken
+    function void ctrl_step(input int unsigned slot, input enf_ctrl_word_t in_word,
+                            input bit in_data_care, input bit in_error_care);
+      node_model node = models[slot];
+      enf_ctrl_word_t word;
+      int part;
+      bit error;
+      bit unsure;
+      logic [WordWidth-1:0] value;
+      logic [WordWidth-1:0] care;
+
+      word = in_word;
+      ctrl_data_care[slot] = in_data_care;
+      ctrl_error_care[slot] = in_error_care;
+      pending[slot].valid = 1'b0;
+      expected_ctrl[slot] = word;
+      if (!word.valid) return;
+      if (word.op != CTRL_RING_BCAST && int'(word.node) != node.id) return;
+      word.response = 1'b1;
+      if (node.trace) begin
+        node.note($sformatf(
+                  "access %s register %02h data %h at %0d",
+                  word.op.name(),
+                  word.addr,
+                  word.data,
+                  edge_count
+                  ));
+      end
+
+      if (word.op == CTRL_RING_MERGE) begin
+        node.merge(word.addr, word.data, edge_count);
+        expected_ctrl[slot] = word;
+        return;
+      end
+
+      part = node_model::register_part(word.addr);
+      error = part == 0 || (part == 2 && node.partition_off);
+      unsure = part == 2 && node.power_unsure(edge_count);
+      word.error = word.error | error;
+      if (unsure) ctrl_error_care[slot] = 1'b0;
+      else if (error) ctrl_error_care[slot] = 1'b1;
+
+      if (word.op == CTRL_RING_READ) begin
+        if (error) begin
+          word.data = '0;
+          ctrl_data_care[slot] = !unsure;
+        end else begin
+          value = node.register_value(word.addr, word.data, edge_count, care);
+          pending[slot].valid = 1'b1;
+          pending[slot].register = word.addr;
+          pending[slot].data = word.data;
+          pending[slot].value.delete();
+          pending[slot].care.delete();
+          if (peek[slot].valid && peek[slot].register == word.addr &&
+              peek[slot].data == word.data) begin
+            pending[slot].value.push_back(peek[slot].value[0]);
+            pending[slot].care.push_back(peek[slot].care[0]);
+          end
+          if (unsure) care = '0;
+          pending[slot].value.push_back(value);
+          pending[slot].care.push_back(care);
+          word.data = value;
+          ctrl_data_care[slot] = 1'b1;
+        end
+      end else if (!error) begin
+        node.register_write(word.addr, word.data, edge_count);
+      end
+      expected_ctrl[slot] = word;
+    endfunction
+
+    // a read may see the register one edge either side of the edge that latches it
+    function void resolve_reads();
+      logic [WordWidth-1:0] care;
+      logic [WordWidth-1:0] value;
+      bit matched;
+      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+        if (!pending[slot].valid) continue;
+        value = models[slot].register_value(pending[slot].register, pending[slot].data, edge_count,
+                                            care);
+        if (models[slot].power_unsure(edge_count)) care = '0;
+        pending[slot].value.push_back(value);
+        pending[slot].care.push_back(care);
+        if (models[slot].trace) begin
+          models[slot].note($sformatf(
+                            "read %02h at %0d saw %h, expected %p",
+                            pending[slot].register,
+                            edge_count - 1,
+                            pending[slot].seen,
+                            pending[slot].value
+                            ));
+        end
+        matched = 1'b0;
+        foreach (pending[slot].value[i]) begin
+          if (((pending[slot].seen ^ pending[slot].value[i]) & pending[slot].care[i]) == '0) begin
+            matched = 1'b1;
+          end
+        end
+        if (!matched) begin
+          fail($sformatf(
+               "edge %0d node %0d register %02h (data %h) read %h, expected %h",
+               edge_count - 1,
+               NodeIds[slot],
+               pending[slot].register,
+               pending[slot].data,
+               pending[slot].seen,
+               pending[slot].value[pending[slot].value.size()-2]
+               ));
+        end
+        expected_ctrl[slot].data = pending[slot].seen;
+        pending[slot].valid = 1'b0;
+      end
+    endfunction
+
+    function void peek_reads();
+      enf_ctrl_word_t word;
+      logic [WordWidth-1:0] care;
+      logic [WordWidth-1:0] value;
+      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+        peek[slot].valid = 1'b0;
+        word = slot == 0 ? (ctrl_queue.size() != 0 ? ctrl_queue[0] : '0) : expected_ctrl[slot-1];
+        if (!word.valid || word.op != CTRL_RING_READ || int'(word.node) != models[slot].id)
+          continue;
+        if (node_model::register_part(word.addr) == 0) continue;
+        value = models[slot].register_value(word.addr, word.data, edge_count, care);
+        if (models[slot].power_unsure(edge_count)) care = '0;
+        peek[slot].valid = 1'b1;
+        peek[slot].register = word.addr;
+        peek[slot].data = word.data;
+        peek[slot].value = '{value};
+        peek[slot].care = '{care};
+      end
+    endfunction
+
+    function void model_edge();
+      enf_ring_word_t in_word;
+      logic [WordWidth-1:0] care;
+      if (!rst_n) begin
+        foreach (models[slot]) begin
+          models[slot].reset();
+          expected_word[slot] = '0;
+          expected_care[slot] = '1;
+          expected_ctrl[slot] = '0;
+          ctrl_data_care[slot] = 1'b1;
+          ctrl_error_care[slot] = 1'b1;
+          pending[slot].valid = 1'b0;
+          peek[slot].valid = 1'b0;
+        end
+        return;
+      end
+
+      for (int slot = NodeTotal - 1; slot >= 0; slot--) begin
+        in_word = slot == 0 ? ring_word[0] : expected_word[slot-1];
+        care = slot == 0 ? '1 : expected_care[slot-1];
+        expected_word[slot] = models[slot].step(in_word, node_power_on[slot],
+                                                regs_node_enable[slot], edge_count, care);
+        expected_care[slot] = care;
+      end
+      resolve_reads();
+      for (int slot = NodeTotal - 1; slot >= 0; slot--) begin
+        if (slot == 0) ctrl_step(0, ctrl_word[0], 1'b1, 1'b1);
+        else
+          ctrl_step(slot, expected_ctrl[slot-1], ctrl_data_care[slot-1], ctrl_error_care[slot-1]);
+      end
+      peek_reads();
+    endfunction
+
+    function void compare_outputs();
+      enf_ring_word_t seen;
+      enf_ring_word_t expected;
+      enf_ctrl_word_t seen_ctrl;
+      enf_ctrl_word_t expected_ctrl_word;
+      int line;
+      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+        compared_words++;
+        seen = ring_word[slot+1];
+        expected = expected_word[slot];
+        seen.data &= expected_care[slot];
+        expected.data &= expected_care[slot];
+        if (seen !== expected) begin
+          fail($sformatf(
+               "edge %0d node %0d out %h expected %h care %h",
+               edge_count,
+               NodeIds[slot],
+               ring_word[slot+1],
+               expected_word[slot],
+               expected_care[slot]
+               ));
+        end
+
+        seen_ctrl = ctrl_word[slot+1];
+        expected_ctrl_word = expected_ctrl[slot];
+        if (pending[slot].valid) pending[slot].seen = seen_ctrl.data;
+        if (pending[slot].valid || !ctrl_data_care[slot]) begin
+          seen_ctrl.data = '0;
+          expected_ctrl_word.data = '0;
+        end
+        if (!ctrl_error_care[slot]) begin
+          seen_ctrl.error = 1'b0;
+          expected_ctrl_word.error = 1'b0;
+        end
+        if (seen_ctrl !== expected_ctrl_word) begin
+          fail($sformatf(
+               "edge %0d node %0d control word %h expected %h",
+               edge_count,
+               NodeIds[slot],
+               ctrl_word[slot+1],
+               expected_ctrl[slot]
+               ));
+        end
+        if (rst_n && ctrl_word[slot+1].valid && ctrl_word[slot+1].response &&
+            ctrl_word[slot+1].error && (slot == NodeTotal - 1)) begin
+          ctrl_errors++;
+        end
+        if (rst_n && slot == NodeTotal - 1 && ctrl_word[slot+1].valid &&
+            !ctrl_word[slot+1].response) begin
+          ctrl_unanswered++;
+        end
+
+        // units without memories or grants stay idle
+        if (node_sched_request[slot] !== '0 || mem_req[slot] !== '0) begin
+          fail($sformatf("edge %0d node %0d memory test outputs not idle", edge_count, NodeIds[slot]
+               ));
+        end
+
+        // repair registers at the edge of an action, and once a merge has had time to reach the port
+        if (!rst_n || edge_count == models[slot].repair_change_edge + 3 ||
+            (edge_count == models[slot].repair_check_edge || edge_count % 64 == 0) &&
+            edge_count >= models[slot].repair_change_edge + 3) begin
+          for (int unsigned memory = 0; memory < MemPerNode; memory++) begin
+            repair_checks++;
+            if (mem_repair[slot][memory] !== (rst_n ? models[slot].repair_reg(memory) : '0)) begin
+              fail($sformatf(
+                   "edge %0d node %0d repair register %0d is %h, expected %h",
+                   edge_count,
+                   NodeIds[slot],
+                   memory,
+                   mem_repair[slot][memory],
+                   models[slot].repair_reg(
+                       memory
+                   )
+                   ));
             end
           end
         end
-      endcase
-    end
-    events = later;
-  endfunction
 
-  // a header is held back while it would reach a node inside its power-on window
-  function automatic bit header_blocked(input longint edge_number);
-    longint reach;
-    for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-      reach = edge_number + slot;
-      if (reach >= power_on_edge[slot] + 2 && reach <= power_on_edge[slot] + 4) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic bit command_opcode(input logic [3:0] opcode);
-    return opcode == OP_CFG || opcode == OP_CAPTURE || opcode == OP_MBIST || opcode == OP_REPAIR;
-  endfunction
-
-  function automatic void drive_next();
-    enf_ring_word_t word;
-    enf_ctrl_word_t access;
-    logic [3:0] opcode;
-    word = '0;
-    opcode = '0;
-    if (rst_n && edge_count + 1 >= release_edge + FirstWordEdge && drive_queue.size() != 0) begin
-      if (defer_headers && drive_queue[0].word.valid && drive_queue[0].word.kind == KIND_HEADER &&
-          header_blocked(
-              edge_count + 1
-          )) begin
-        deferred_headers++;
-      end else begin
-        word   = drive_queue[0].word;
-        opcode = drive_queue[0].opcode;
-        void'(drive_queue.pop_front());
-      end
-    end
-    if (word.valid && word.kind == KIND_HEADER) begin
-      last_header_edge = edge_count + 1;
-      stream_open = opcode == OP_STREAM;
-    end
-    if (word.valid && word.kind == KIND_TRAILER && command_opcode(opcode)) begin
-      last_command_edge = edge_count + 1;
-    end
-    if (word.valid && word.kind == KIND_TRAILER && opcode == OP_STREAM) begin
-      last_stream_edge = edge_count + 1;
-    end
-    if (word.valid && word.kind == KIND_TRAILER && opcode == OP_MBIST) begin
-      last_mbist_edge = edge_count + 1;
-    end
-    ring_word[0] = word;
-
-    access = '0;
-    if (rst_n && edge_count + 1 >= release_edge + FirstAccessEdge) begin
-      if (edge_count + 1 == release_edge + FirstAccessEdge) begin
-        ctrl_queue.delete();
-        ctrl_queue.push_back(first_access());
-        ctrl_first_accesses++;
-      end
-      if (ctrl_queue.size() != 0) access = ctrl_queue.pop_front();
-      if (ctrl_queue.size() == 0 && ctrl_traffic) random_access();
-      if (access.valid) begin
-        unique case (access.op)
-          CTRL_RING_READ: ctrl_reads++;
-          CTRL_RING_WRITE: ctrl_writes++;
-          CTRL_RING_BCAST: ctrl_broadcasts++;
-          default: ctrl_merges++;
-        endcase
-      end
-    end
-    ctrl_word[0] = access;
-  endfunction
-
-  // control-ring stimulus
-  function automatic enf_ctrl_word_t make_access(input enf_ctrl_ring_op_e op,
-                                                 input int unsigned node, input int unsigned addr,
-                                                 input logic [WordWidth-1:0] data);
-    enf_ctrl_word_t access;
-    access = '0;
-    access.valid = 1'b1;
-    access.requester = enf_ctrl_requester_e'($urandom_range(0, 1));
-    access.op = op;
-    access.node = 6'(node);
-    access.addr = 7'(addr);
-    access.data = data;
-    return access;
-  endfunction
-
-  function automatic enf_ctrl_word_t first_access();
-    return make_access(CTRL_RING_READ, NodeIds[$urandom_range(0, NodeTotal - 1)],
-                       $urandom_range(0, 1), $urandom());
-  endfunction
-
-  function automatic int unsigned slot_of(input int unsigned node);
-    foreach (NodeIds[slot]) if (NodeIds[slot] == node) return slot;
-    return NodeTotal;
-  endfunction
-
-  // data-ring commands and stream trailers near an access make its order at the node uncertain
-  function automatic bit command_near(input bit with_stream);
-    if (edge_count < last_command_edge + CommandGap) return 1'b1;
-    if (with_stream && stream_open) return 1'b1;
-    foreach (models[slot]) if (edge_count < models[slot].capture_done + 4) return 1'b1;
-    if (with_stream && edge_count < last_stream_edge + SettleGap) return 1'b1;
-    for (int unsigned i = 0; i < drive_queue.size() && i < CommandGap; i++) begin
-      if (drive_queue[i].word.valid && command_opcode(drive_queue[i].opcode)) return 1'b1;
-      if (with_stream && drive_queue[i].word.valid && drive_queue[i].opcode == OP_STREAM) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  // the cycle in which the engine sees a disable is not specified, so a disable near an MBIST
-  // trailer may or may not stop its session
-  function automatic bit mbist_near();
-    if (edge_count < last_mbist_edge + MbistGap) return 1'b1;
-    foreach (drive_queue[i]) begin
-      if (drive_queue[i].word.valid && drive_queue[i].opcode == OP_MBIST) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic bit power_quiet(input int unsigned node, input bit every);
-    for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-      if (!every && NodeIds[slot] != node) continue;
-      if (models[slot].power_unsure(edge_count + 1)) return 1'b0;
-      if (node_power_on[slot] != models[slot].power_history[0]) return 1'b0;
-      foreach (events[i]) if (events[i].kind == EVENT_POWER && events[i].slot == slot) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic bit every_partition_on();
-    foreach (models[slot]) begin
-      if (models[slot].partition_off || models[slot].power_unsure(edge_count + 1)) return 1'b0;
-      if (!node_power_on[slot]) return 1'b0;
-    end
-    foreach (events[i]) if (events[i].kind == EVENT_POWER) return 1'b0;
-    return 1'b1;
-  endfunction
-
-  function automatic int unsigned random_register(input bit write);
-    int unsigned pick = $urandom_range(0, 99);
-    if (pick < 8) return 0;
-    if (pick < 16) return write ? 2 : 1;
-    if (pick < 24) return $urandom_range(2, 5);
-    if (pick < 28) return $urandom_range(6, 7);
-    if (pick < 40) return $urandom_range(8, 10);
-    if (pick < 50) return write ? 11 : $urandom_range(11, 13);
-    if (pick < 58) return write ? 12 : $urandom_range(14, 15);
-    if (pick < 78) return $urandom_range(16, 31);
-    if (pick < 82) return $urandom_range(32, 63);
-    return $urandom_range(64, 127);
-  endfunction
-
-  function automatic logic [WordWidth-1:0] random_action();
-    if ($urandom_range(0, 9) == 0) return $urandom();
-    if ($urandom_range(0, 9) == 0) return 32'($urandom_range(4, 15));
-    return 32'($urandom_range(0, 3));
-  endfunction
-
-  function automatic logic [WordWidth-1:0] write_data(input int unsigned register);
-    logic [WordWidth-1:0] cfg[3];
-    case (register)
-      0: return {$urandom()} & 32'hFFFF_FEFF | ($urandom_range(0, 1) << 9);
-      3: return $urandom();
-      8, 9, 10: begin
-        random_cfg(cfg);
-        return cfg[register-8];
-      end
-      11: return {$urandom()} & ~32'd1 | 32'($urandom_range(0, 3) != 0);
-      12: return random_action();
-      default: return $urandom();
-    endcase
-  endfunction
-
-  function automatic void random_access();
-    int unsigned pick;
-    int unsigned node;
-    int unsigned register;
-    logic [WordWidth-1:0] data;
-    enf_ctrl_ring_op_e op;
-    bit effect;
-
-    if ($urandom_range(0, 99) >= 30) return;
-    pick = $urandom_range(0, 99);
-    node = $urandom_range(0, 9) == 0 ? AbsentId : NodeIds[$urandom_range(0, NodeTotal - 1)];
-    if (pick < 45) begin
-      op = CTRL_RING_READ;
-      register = random_register(1'b0);
-      data = $urandom();
-    end else if (pick < 80) begin
-      op = pick < 70 ? CTRL_RING_WRITE : CTRL_RING_BCAST;
-      register = random_register(1'b1);
-      data = write_data(register);
-    end else begin
-      op = CTRL_RING_MERGE;
-      register = $urandom_range(0, 127);
-      data = {21'($urandom()), $urandom_range(0, 3) == 0, $urandom_range(0, 1) == 1, 9'($urandom())};
-    end
-
-    // writes whose order against a packet or a power change is not fixed are sent as reads
-    effect = op == CTRL_RING_MERGE ||
-        (op != CTRL_RING_READ && (register == 0 || register == 5 || (register >= 8 && register <= 13)));
-    if (op == CTRL_RING_BCAST && node_model::register_part(register) == 2 && !every_partition_on()) begin
-      op = CTRL_RING_READ;
-    end
-    if (effect && (command_near(op != CTRL_RING_MERGE &&
-                                ((register == 12 && data == 3) || register == 11)) ||
-                   !power_quiet(node, op == CTRL_RING_BCAST))) begin
-      op = CTRL_RING_READ;
-    end
-    ctrl_queue.push_back(make_access(op, node, register, data));
-    if (effect && op != CTRL_RING_READ) last_effect_edge = edge_count;
-
-    // a second action right behind the first, a clear of results only where a first could be one
-    if (op != CTRL_RING_READ && register == 12 && $urandom_range(0, 3) == 0) begin
-      data = random_action() & 32'h3;
-      if (data == 3 && command_near(1'b1)) data = 32'd2;
-      ctrl_queue.push_back(make_access(op, node, register, data));
-    end
-  endfunction
-
-  // reference step for the rising edge just taken
-  function automatic void ctrl_step(input int unsigned slot, input enf_ctrl_word_t in_word,
-                                    input bit in_data_care, input bit in_error_care);
-    node_model node = models[slot];
-    enf_ctrl_word_t word;
-    int part;
-    bit error;
-    bit unsure;
-    logic [WordWidth-1:0] value;
-    logic [WordWidth-1:0] care;
-
-    word = in_word;
-    ctrl_data_care[slot] = in_data_care;
-    ctrl_error_care[slot] = in_error_care;
-    pending[slot].valid = 1'b0;
-    expected_ctrl[slot] = word;
-    if (!word.valid) return;
-    if (word.op != CTRL_RING_BCAST && int'(word.node) != node.id) return;
-    word.response = 1'b1;
-    if (node.trace) begin
-      node.note($sformatf("access %s register %02h data %h at %0d", word.op.name(), word.addr,
-                          word.data, edge_count));
-    end
-
-    if (word.op == CTRL_RING_MERGE) begin
-      node.merge(word.addr, word.data, edge_count);
-      expected_ctrl[slot] = word;
-      return;
-    end
-
-    part = node_model::register_part(word.addr);
-    error = part == 0 || (part == 2 && node.partition_off);
-    unsure = part == 2 && node.power_unsure(edge_count);
-    word.error = word.error | error;
-    if (unsure) ctrl_error_care[slot] = 1'b0;
-    else if (error) ctrl_error_care[slot] = 1'b1;
-
-    if (word.op == CTRL_RING_READ) begin
-      if (error) begin
-        word.data = '0;
-        ctrl_data_care[slot] = !unsure;
-      end else begin
-        value = node.register_value(word.addr, word.data, edge_count, care);
-        pending[slot].valid = 1'b1;
-        pending[slot].register = word.addr;
-        pending[slot].data = word.data;
-        pending[slot].value.delete();
-        pending[slot].care.delete();
-        if (peek[slot].valid && peek[slot].register == word.addr &&
-            peek[slot].data == word.data) begin
-          pending[slot].value.push_back(peek[slot].value[0]);
-          pending[slot].care.push_back(peek[slot].care[0]);
-        end
-        if (unsure) care = '0;
-        pending[slot].value.push_back(value);
-        pending[slot].care.push_back(care);
-        word.data = value;
-        ctrl_data_care[slot] = 1'b1;
-      end
-    end else if (!error) begin
-      node.register_write(word.addr, word.data, edge_count);
-    end
-    expected_ctrl[slot] = word;
-  endfunction
-
-  // a read may see the register one edge either side of the edge that latches it
-  function automatic void resolve_reads();
-    logic [WordWidth-1:0] care;
-    logic [WordWidth-1:0] value;
-    bit matched;
-    for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-      if (!pending[slot].valid) continue;
-      value = models[slot].register_value(pending[slot].register, pending[slot].data, edge_count,
-                                          care);
-      if (models[slot].power_unsure(edge_count)) care = '0;
-      pending[slot].value.push_back(value);
-      pending[slot].care.push_back(care);
-      if (models[slot].trace) begin
-        models[slot].note($sformatf("read %02h at %0d saw %h, expected %p", pending[slot].register,
-                                    edge_count - 1, pending[slot].seen, pending[slot].value));
-      end
-      matched = 1'b0;
-      foreach (pending[slot].value[i]) begin
-        if (((pending[slot].seen ^ pending[slot].value[i]) & pending[slot].care[i]) == '0) begin
-          matched = 1'b1;
-        end
-      end
-      if (!matched) begin
-        fail($sformatf(
-             "edge %0d node %0d register %02h (data %h) read %h, expected %h",
-             edge_count - 1,
-             NodeIds[slot],
-             pending[slot].register,
-             pending[slot].data,
-             pending[slot].seen,
-             pending[slot].value[pending[slot].value.size()-2]
-             ));
-      end
-      expected_ctrl[slot].data = pending[slot].seen;
-      pending[slot].valid = 1'b0;
-    end
-  endfunction
-
-  function automatic void peek_reads();
-    enf_ctrl_word_t word;
-    logic [WordWidth-1:0] care;
-    logic [WordWidth-1:0] value;
-    for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-      peek[slot].valid = 1'b0;
-      word = slot == 0 ? (ctrl_queue.size() != 0 ? ctrl_queue[0] : '0) : expected_ctrl[slot-1];
-      if (!word.valid || word.op != CTRL_RING_READ || int'(word.node) != models[slot].id) continue;
-      if (node_model::register_part(word.addr) == 0) continue;
-      value = models[slot].register_value(word.addr, word.data, edge_count, care);
-      if (models[slot].power_unsure(edge_count)) care = '0;
-      peek[slot].valid = 1'b1;
-      peek[slot].register = word.addr;
-      peek[slot].data = word.data;
-      peek[slot].value = '{value};
-      peek[slot].care = '{care};
-    end
-  endfunction
-
-  function automatic void model_edge();
-    enf_ring_word_t in_word;
-    logic [WordWidth-1:0] care;
-    if (!rst_n) begin
-      foreach (models[slot]) begin
-        models[slot].reset();
-        expected_word[slot] = '0;
-        expected_care[slot] = '1;
-        expected_ctrl[slot] = '0;
-        ctrl_data_care[slot] = 1'b1;
-        ctrl_error_care[slot] = 1'b1;
-        pending[slot].valid = 1'b0;
-        peek[slot].valid = 1'b0;
-      end
-      return;
-    end
-
-    for (int slot = NodeTotal - 1; slot >= 0; slot--) begin
-      in_word = slot == 0 ? ring_word[0] : expected_word[slot-1];
-      care = slot == 0 ? '1 : expected_care[slot-1];
-      expected_word[slot] = models[slot].step(in_word, node_power_on[slot], regs_node_enable[slot],
-                                              edge_count, care);
-      expected_care[slot] = care;
-    end
-    resolve_reads();
-    for (int slot = NodeTotal - 1; slot >= 0; slot--) begin
-      if (slot == 0) ctrl_step(0, ctrl_word[0], 1'b1, 1'b1);
-      else ctrl_step(slot, expected_ctrl[slot-1], ctrl_data_care[slot-1], ctrl_error_care[slot-1]);
-    end
-    peek_reads();
-  endfunction
-
-  function automatic void compare_outputs();
-    enf_ring_word_t seen;
-    enf_ring_word_t expected;
-    enf_ctrl_word_t seen_ctrl;
-    enf_ctrl_word_t expected_ctrl_word;
-    int line;
-    for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-      compared_words++;
-      seen = ring_word[slot+1];
-      expected = expected_word[slot];
-      seen.data &= expected_care[slot];
-      expected.data &= expected_care[slot];
-      if (seen !== expected) begin
-        fail($sformatf(
-             "edge %0d node %0d out %h expected %h care %h",
-             edge_count,
-             NodeIds[slot],
-             ring_word[slot+1],
-             expected_word[slot],
-             expected_care[slot]
-             ));
-      end
-
-      seen_ctrl = ctrl_word[slot+1];
-      expected_ctrl_word = expected_ctrl[slot];
-      if (pending[slot].valid) pending[slot].seen = seen_ctrl.data;
-      if (pending[slot].valid || !ctrl_data_care[slot]) begin
-        seen_ctrl.data = '0;
-        expected_ctrl_word.data = '0;
-      end
-      if (!ctrl_error_care[slot]) begin
-        seen_ctrl.error = 1'b0;
-        expected_ctrl_word.error = 1'b0;
-      end
-      if (seen_ctrl !== expected_ctrl_word) begin
-        fail($sformatf(
-             "edge %0d node %0d control word %h expected %h",
-             edge_count,
-             NodeIds[slot],
-             ctrl_word[slot+1],
-             expected_ctrl[slot]
-             ));
-      end
-      if (rst_n && ctrl_word[slot+1].valid && ctrl_word[slot+1].response &&
-          ctrl_word[slot+1].error && (slot == NodeTotal - 1)) begin
-        ctrl_errors++;
-      end
-      if (rst_n && slot == NodeTotal - 1 && ctrl_word[slot+1].valid &&
-          !ctrl_word[slot+1].response) begin
-        ctrl_unanswered++;
-      end
-
-      // units without memories or grants stay idle
-      if (node_sched_request[slot] !== '0 || mem_req[slot] !== '0) begin
-        fail($sformatf("edge %0d node %0d memory test outputs not idle", edge_count, NodeIds[slot]));
-      end
-
-      // repair registers at the edge of an action, and once a merge has had time to reach the port
-      if (!rst_n || edge_count == models[slot].repair_change_edge + 3 ||
-          (edge_count == models[slot].repair_check_edge || edge_count % 64 == 0) &&
-          edge_count >= models[slot].repair_change_edge + 3) begin
-        for (int unsigned memory = 0; memory < MemPerNode; memory++) begin
-          repair_checks++;
-          if (mem_repair[slot][memory] !== (rst_n ? models[slot].repair_reg(memory) : '0)) begin
+        // interrupt line
+        line = rst_n ? models[slot].irq_line(edge_count) : 0;
+        if (line >= 0) begin
+          irq_checks++;
+          if (node_regs_irq[slot] !== 1'(line)) begin
             fail($sformatf(
-                 "edge %0d node %0d repair register %0d is %h, expected %h",
+                 "edge %0d node %0d interrupt line %b, expected %0d",
                  edge_count,
                  NodeIds[slot],
-                 memory,
-                 mem_repair[slot][memory],
-                 models[slot].repair_reg(memory)
+                 node_regs_irq[slot],
+                 line
                  ));
           end
         end
-      end
 
-      // interrupt line
-      line = rst_n ? models[slot].irq_line(edge_count) : 0;
-      if (line >= 0) begin
-        irq_checks++;
-        if (node_regs_irq[slot] !== 1'(line)) begin
+        // a partition held in reset drives no scan output
+        if (rst_n && models[slot].power_history[4:2] == '0 &&
+            (scan_en[slot] !== 1'b0 || cg_en[slot] !== 1'b0 || scan_si[slot] !== '0)) begin
           fail($sformatf(
-               "edge %0d node %0d interrupt line %b, expected %0d",
-               edge_count,
-               NodeIds[slot],
-               node_regs_irq[slot],
-               line
+               "edge %0d node %0d scan outputs active while powered off", edge_count, NodeIds[slot]
                ));
         end
       end
+    endfunction
 
-      // a partition held in reset drives no scan output
-      if (rst_n && models[slot].power_history[4:2] == '0 &&
-          (scan_en[slot] !== 1'b0 || cg_en[slot] !== 1'b0 || scan_si[slot] !== '0)) begin
-        fail($sformatf("edge %0d node %0d scan outputs active while powered off", edge_count,
-                       NodeIds[slot]));
-      end
-    end
-  endfunction
-
-  // chain models: the pulse of a cycle with cg_en high rises at the edge that ends it
-  function automatic void chain_env();
-    for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-      if (env_pulse[slot]) begin
+    // chain models: the pulse of a cycle with cg_en high rises at the edge that ends it
+    function void chain_env();
+      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+        if (env_pulse[slot]) begin
+          for (int unsigned chain = 0; chain < ChainCount; chain++) begin
+            if (env_shift[slot])
+              env_chain[slot][chain] = {env_chain[slot][chain][30:0], env_si[slot][chain]};
+            else env_chain[slot][chain] = ~env_chain[slot][chain];
+          end
+          if (env_shift[slot]) env_shifts++;
+          else env_captures++;
+        end
         for (int unsigned chain = 0; chain < ChainCount; chain++) begin
-          if (env_shift[slot]) env_chain[slot][chain] = {env_chain[slot][chain][30:0], env_si[slot][chain]};
-          else env_chain[slot][chain] = ~env_chain[slot][chain];
+          scan_so[slot][chain] = env_chain[slot][chain][ChainLengths[slot]-1];
         end
-        if (env_shift[slot]) env_shifts++;
-        else env_captures++;
+        env_pulse[slot] = cg_en[slot] === 1'b1;
+        env_shift[slot] = scan_en[slot] === 1'b1;
+        env_si[slot] = scan_si[slot];
       end
-      for (int unsigned chain = 0; chain < ChainCount; chain++) begin
-        scan_so[slot][chain] = env_chain[slot][chain][ChainLengths[slot]-1];
+    endfunction
+
+    task tick();
+      @(posedge clk);
+      edge_count++;
+      model_edge();
+      @(negedge clk);
+      chain_env();
+      compare_outputs();
+      tail.collect(ring_word[NodeTotal], rst_n);
+      apply_events();
+      drive_next();
+    endtask
+
+    task run(input int unsigned cycles);
+      repeat (cycles) tick();
+    endtask
+
+    task drain();
+      while (drive_queue.size() != 0 || events.size() != 0 || ctrl_queue.size() != 0) tick();
+      run(NodeTotal + 4);
+    endtask
+
+    // literal checks on packets that left the chain, with values typed from the packet format
+    function frame_record take_frame(input logic [WordWidth-1:0] header);
+      frame_record frame;
+      frame = tail.take(header);
+      if (frame == null) fail($sformatf("no frame with header %h left the chain", header));
+      return frame;
+    endfunction
+
+    function void expect_word(input frame_record frame, input int unsigned slot,
+                              input logic [WordWidth-1:0] value, input string what);
+      literal_checks++;
+      if (frame == null) return;
+      if (slot >= frame.payload.size()) begin
+        fail($sformatf("%s: frame has %0d words", what, frame.payload.size()));
+      end else if (frame.payload[slot] !== value) begin
+        fail($sformatf(
+             "%s: payload word %0d is %h, expected %h", what, slot, frame.payload[slot], value));
       end
-      env_pulse[slot] = cg_en[slot] === 1'b1;
-      env_shift[slot] = scan_en[slot] === 1'b1;
-      env_si[slot] = scan_si[slot];
-    end
-  endfunction
+    endfunction
 
-  task automatic tick();
-    @(posedge clk);
-    edge_count++;
-    model_edge();
-    @(negedge clk);
-    chain_env();
-    compare_outputs();
-    tail.collect(ring_word[NodeTotal], rst_n);
-    apply_events();
-    drive_next();
-  endtask
-
-  task automatic run(input int unsigned cycles);
-    repeat (cycles) tick();
-  endtask
-
-  task automatic drain();
-    while (drive_queue.size() != 0 || events.size() != 0 || ctrl_queue.size() != 0) tick();
-    run(NodeTotal + 4);
-  endtask
-
-  // literal checks on packets that left the chain, with values typed from the packet format
-  function automatic frame_record take_frame(input logic [WordWidth-1:0] header);
-    frame_record frame;
-    frame = tail.take(header);
-    if (frame == null) fail($sformatf("no frame with header %h left the chain", header));
-    return frame;
-  endfunction
-
-  function automatic void expect_word(input frame_record frame, input int unsigned slot,
-                                      input logic [WordWidth-1:0] value, input string what);
-    literal_checks++;
-    if (frame == null) return;
-    if (slot >= frame.payload.size()) begin
-      fail($sformatf("%s: frame has %0d words", what, frame.payload.size()));
-    end else if (frame.payload[slot] !== value) begin
-      fail($sformatf(
-           "%s: payload word %0d is %h, expected %h", what, slot, frame.payload[slot], value));
-    end
-  endfunction
-
-  function automatic void expect_page(input frame_record frame,
-                                      input logic [WordWidth-1:0] words[16], input string what);
-    for (int unsigned slot = 1; slot <= PageWords; slot++) begin
-      expect_word(frame, slot, words[slot-1], $sformatf("%s word %0d", what, slot));
-    end
-  endfunction
-
-  function automatic void expect_unavailable_page(
-      input frame_record frame, input logic [WordWidth-1:0] value, input string what);
-    logic [WordWidth-1:0] words[16];
-    words = '{default: value};
-    expect_page(frame, words, what);
-  endfunction
-
-  function automatic void expect_node_page(
-      input frame_record frame, input logic [WordWidth-1:0] status,
-      input logic [WordWidth-1:0] slice, input logic [WordWidth-1:0] chain,
-      input logic [WordWidth-1:0] capture, input string what);
-    logic [WordWidth-1:0] words[16];
-    words = '{default: '0};
-    words[0] = status;
-    words[1] = slice;
-    words[2] = chain;
-    words[3] = capture;
-    words[5] = 32'h0000_0003;
-    expect_page(frame, words, what);
-  endfunction
-
-  // packet shorthands, each returns the header it sent
-  function automatic logic [WordWidth-1:0] send_cfg(
-      input enf_dest_mode_e mode, input int unsigned dest, input logic [WordWidth-1:0] slice,
-      input logic [WordWidth-1:0] chain, input logic [WordWidth-1:0] capture, input bit trailer_ok,
-      input int unsigned idle_percent);
-    logic [WordWidth-1:0] header;
-    word_queue_t payload;
-    longint edges[$];
-    header  = make_header(OP_CFG, mode, dest, 1'b1, CfgLength);
-    payload = '{slice, chain, capture};
-    queue_packet(header, payload, trailer_ok, idle_percent, edges);
-    if (trailer_ok) begin
-      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-        if (mode == DEST_BROADCAST || (mode == DEST_UNICAST && NodeIds[slot] == dest) ||
-            (mode == DEST_GROUP && intent[slot][2][16+dest])) begin
-          intent[slot] = '{slice, chain, capture};
-        end
+    function void expect_page(input frame_record frame, input logic [WordWidth-1:0] words[16],
+                              input string what);
+      for (int unsigned slot = 1; slot <= PageWords; slot++) begin
+        expect_word(frame, slot, words[slot-1], $sformatf("%s word %0d", what, slot));
       end
-    end
-    return header;
-  endfunction
-
-  function automatic logic [WordWidth-1:0] send_page_request(
-      input int unsigned dest, input int unsigned page, input bit clear, input bit trailer_ok,
-      input int unsigned idle_percent);
-    logic [WordWidth-1:0] header;
-    longint edges[$];
-    header = make_header(OP_STATUS, DEST_UNICAST, dest, 1'b1, StatusPageLength);
-    queue_packet(header, status_payload(page, clear, StatusPageLength), trailer_ok, idle_percent,
-                 edges);
-    return header;
-  endfunction
-
-  function automatic logic [WordWidth-1:0] send_summary(
-      input enf_dest_mode_e mode, input int unsigned group, input int unsigned idle_percent,
-      output word_queue_t payload, output longint edges[$]);
-    logic [WordWidth-1:0] header;
-    header  = make_header(OP_STATUS, mode, group, 1'b1, SummaryLength);
-    payload = status_payload(0, 1'b0, SummaryLength);
-    queue_packet(header, payload, 1'b1, idle_percent, edges);
-    return header;
-  endfunction
-
-  function automatic logic [WordWidth-1:0] status_of(input int unsigned id, input bit valid,
-                                                     input bit error, input bit lost);
-    return {8'hA5, 13'd0, error, valid, 1'b0, lost, 1'b1, 6'(id)};
-  endfunction
-
-  function automatic logic [WordWidth-1:0] unavailable_of(input int unsigned id, input bit lost);
-    return {8'h5A, 16'd0, lost, 1'b0, 6'(id)};
-  endfunction
-
-  // directed scenarios
-  logic [WordWidth-1:0] cfg_slice_17;
-  logic [WordWidth-1:0] cfg_chain_17;
-  logic [WordWidth-1:0] cfg_capture_17;
-  logic [WordWidth-1:0] cfg_slice_42;
-  logic [WordWidth-1:0] cfg_chain_42;
-  logic [WordWidth-1:0] cfg_capture_42;
-
-  task automatic directed_basic();
-    logic [WordWidth-1:0] header;
-    frame_record frame;
-    word_queue_t payload;
-    longint edges[$];
-
-    // broadcast summary with every node fresh
-    header = send_summary(DEST_BROADCAST, 0, 20, payload, edges);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 0, payload[0], "summary page word");
-    expect_word(frame, 1, 32'hA500_0040, "summary node 0");
-    expect_word(frame, 2, payload[2], "summary word 2");
-    expect_word(frame, 18, 32'hA500_0051, "summary node 17");
-    expect_word(frame, 43, 32'hA500_006A, "summary node 42");
-    expect_word(frame, 64, 32'hA500_007F, "summary node 63");
-
-    // unicast configuration and page 0
-    cfg_slice_17   = slice_word(0, 8, 8, 16, 0, SCAN_COMPARE);
-    cfg_chain_17   = chain_word(1536, 64, 8);
-    cfg_capture_17 = capture_word(4, 2, 3, 16'h0009);
-    void'(send_cfg(DEST_UNICAST, 17, cfg_slice_17, cfg_chain_17, cfg_capture_17, 1'b1, 20));
-    header = send_page_request(17, 0, 1'b0, 1'b1, 20);
-    drain();
-    frame = take_frame(header);
-    expect_node_page(frame, 32'hA500_0251, 32'h0104_1100, 32'h0440_0600, 32'h0009_1A04,
-                     "node 17 page 0");
-
-    header = send_page_request(42, 0, 1'b0, 1'b1, 20);
-    drain();
-    frame = take_frame(header);
-    expect_node_page(frame, 32'hA500_006A, '0, '0, '0, "node 42 page 0 before any CFG");
-
-    header = send_page_request(17, 5, 1'b0, 1'b1, 20);
-    drain();
-    frame = take_frame(header);
-    expect_unavailable_page(frame, '0, "node 17 page 5");
-  endtask
-
-  task automatic directed_groups();
-    logic [WordWidth-1:0] header;
-    frame_record frame;
-    word_queue_t payload;
-    longint edges[$];
-
-    // everyone in group 1, node 42 also in group 5
-    void'(send_cfg(DEST_BROADCAST, 0, '0, '0, capture_word(0, 0, 0, 16'h0002), 1'b1, 20));
-    cfg_slice_42   = slice_word(3, 5, 0, 0, 0, SCAN_LOAD);
-    cfg_chain_42   = chain_word(100, 20, 4);
-    cfg_capture_42 = capture_word(1, 1, 1, 16'h0022);
-    void'(send_cfg(DEST_UNICAST, 42, '0, '0, capture_word(0, 0, 0, 16'h0022), 1'b1, 20));
-    void'(send_cfg(DEST_GROUP, 5, cfg_slice_42, cfg_chain_42, cfg_capture_42, 1'b1, 20));
-
-    header = send_summary(DEST_GROUP, 1, 20, payload, edges);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 1, 32'hA500_0040, "group 1 node 0");
-    expect_word(frame, 18, 32'hA500_0051, "group 1 node 17");
-    expect_word(frame, 43, 32'hA500_026A, "group 1 node 42");
-    expect_word(frame, 64, 32'hA500_007F, "group 1 node 63");
-
-    header = send_summary(DEST_GROUP, 5, 20, payload, edges);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 1, payload[1], "group 5 non-member node 0");
-    expect_word(frame, 18, payload[18], "group 5 non-member node 17");
-    expect_word(frame, 43, 32'hA500_026A, "group 5 node 42");
-    expect_word(frame, 64, payload[64], "group 5 non-member node 63");
-
-    header = send_page_request(42, 0, 1'b0, 1'b1, 20);
-    drain();
-    frame = take_frame(header);
-    expect_node_page(frame, 32'hA500_026A, cfg_slice_42, cfg_chain_42, cfg_capture_42,
-                     "node 42 page 0 after group CFG");
-  endtask
-
-  task automatic directed_refusals();
-    logic [WordWidth-1:0] header;
-    logic [WordWidth-1:0] slice;
-    logic [WordWidth-1:0] chain;
-    logic [WordWidth-1:0] capture;
-    frame_record frame;
-    word_queue_t payload;
-    longint edges[$];
-
-    // overlapping expected and mask fields, still joins group 8
-    slice   = slice_word(0, 8, 8, 10, 0, SCAN_COMPARE);
-    chain   = chain_word(10, 8, 1);
-    capture = capture_word(2, 1, 1, 16'h0100);
-    void'(send_cfg(DEST_UNICAST, 63, slice, chain, capture, 1'b1, 20));
-    header = send_page_request(63, 0, 1'b0, 1'b1, 20);
-    drain();
-    frame = take_frame(header);
-    expect_node_page(frame, 32'hA500_047F, slice, chain, capture, "refused CFG on node 63");
-
-    header = send_summary(DEST_GROUP, 8, 20, payload, edges);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 64, 32'hA500_047F, "refused CFG membership applies");
-    expect_word(frame, 1, payload[1], "node 0 outside group 8");
-
-    // too few bits per shift for the chain count
-    slice   = slice_word(0, 4, 0, 0, 0, SCAN_LOAD);
-    chain   = chain_word(10, 9, 2);
-    capture = capture_word(2, 1, 1, 16'h0000);
-    void'(send_cfg(DEST_UNICAST, 0, slice, chain, capture, 1'b1, 20));
-    header = send_page_request(0, 0, 1'b0, 1'b1, 20);
-    drain();
-    frame = take_frame(header);
-    expect_node_page(frame, 32'hA500_0440, slice, chain, capture, "refused div on node 0");
-
-    // a bad trailer leaves node 17 as it was
-    void'(send_cfg(DEST_UNICAST, 17, slice_word(1, 1, 0, 0, 0, SCAN_LOAD), chain_word(1, 1, 1),
-                   capture_word(1, 1, 1, 16'hFFFF), 1'b0, 20));
-    header = send_page_request(17, 0, 1'b0, 1'b1, 20);
-    drain();
-    frame = take_frame(header);
-    expect_node_page(frame, 32'hA500_0051, '0, '0, capture_word(0, 0, 0, 16'h0002),
-                     "bad trailer CFG not applied");
-  endtask
-
-  // a CFG trailer and the next header on consecutive edges
-  task automatic directed_back_to_back();
-    logic [WordWidth-1:0] header;
-    frame_record frame;
-    word_queue_t payload;
-    longint edges[$];
-
-    void'(send_cfg(DEST_UNICAST, 0, '0, '0, capture_word(0, 0, 0, 16'h0040), 1'b1, 0));
-    header = send_summary(DEST_GROUP, 6, 0, payload, edges);
-    void'(send_cfg(DEST_UNICAST, 0, '0, '0, capture_word(0, 0, 0, 16'h0000), 1'b1, 0));
-    void'(send_summary(DEST_GROUP, 6, 0, payload, edges));
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 1, 32'hA500_0040, "membership in force on the next edge");
-    frame = take_frame(header);
-    expect_word(frame, 1, payload[1], "membership removed on the next edge");
-  endtask
-
-  task automatic directed_power();
-    logic [WordWidth-1:0] header;
-    frame_record frame;
-    word_queue_t payload;
-    longint edges[$];
-    longint header_edge;
-
-    // node 17 powers off while a stream passes
-    void'(send_cfg(DEST_UNICAST, 17, cfg_slice_17, cfg_chain_17, cfg_capture_17, 1'b1, 0));
-    queue_packet(make_header(OP_STREAM, DEST_BROADCAST, 0, 1'b1, 30), random_payload(30), 1'b1, 20,
-                 edges);
-    schedule(edges[10], EVENT_POWER, 1, 1'b0);
-    drain();
-
-    // in one summary, node 42 drops so its word latches at e+2, node 63 so its word latches at e+1
-    queue_idle(4);
-    header = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
-    schedule(edges[44], EVENT_POWER, 2, 1'b0);
-    schedule(edges[65] + 2, EVENT_POWER, 3, 1'b0);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 18, unavailable_of(17, 1'b1), "node 17 off");
-    expect_word(frame, 43, unavailable_of(42, 1'b1), "node 42 word at the power drop");
-    expect_word(frame, 64, status_of(63, 1'b0, 1'b1, 1'b0), "node 63 word before the drop");
-
-    header = send_page_request(17, 0, 1'b0, 1'b1, 20);
-    drain();
-    frame = take_frame(header);
-    expect_unavailable_page(frame, unavailable_of(17, 1'b1), "page request to node 17 off");
-
-    // node 17 returns during a summary and waits for the next header
-    queue_idle(4);
-    header = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
-    schedule(edges[0] + 1, EVENT_POWER, 1, 1'b1);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 18, unavailable_of(17, 1'b1), "node 17 powered on mid-packet");
-
-    // header at node 63 exactly five edges after power-on, at node 42 one edge after
-    queue_idle(8);
-    header_edge = next_edge();
-    schedule(header_edge + 3 - 5, EVENT_POWER, 3, 1'b1);
-    schedule(header_edge + 2 - 1, EVENT_POWER, 2, 1'b1);
-    header = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 18, status_of(17, 1'b0, 1'b0, 1'b1), "node 17 after power-on");
-    expect_word(frame, 43, unavailable_of(42, 1'b1), "node 42 header one edge after power-on");
-    expect_word(frame, 64, status_of(63, 1'b0, 1'b0, 1'b1), "node 63 header five edges after");
-
-    // clear_lost needs a good trailer
-    header = send_page_request(17, 0, 1'b1, 1'b0, 20);
-    drain();
-    header = send_page_request(17, 0, 1'b1, 1'b1, 20);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 1, status_of(17, 1'b0, 1'b0, 1'b1), "clear with a bad trailer");
-    frame = take_frame(header);
-    expect_word(frame, 1, status_of(17, 1'b0, 1'b0, 1'b1), "frame of the clear shows the loss");
-    void'(send_page_request(42, 0, 1'b1, 1'b1, 20));
-    void'(send_page_request(63, 0, 1'b1, 1'b1, 20));
-    header = send_summary(DEST_BROADCAST, 0, 20, payload, edges);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 18, status_of(17, 1'b0, 1'b0, 1'b0), "node 17 loss cleared");
-    expect_word(frame, 43, status_of(42, 1'b0, 1'b0, 1'b0), "node 42 loss cleared");
-  endtask
-
-  task automatic directed_enable();
-    logic [WordWidth-1:0] header;
-    frame_record frame;
-    word_queue_t payload;
-    longint edges[$];
-    longint slot_edge;
-    longint header_edge;
-
-    void'(send_cfg(DEST_UNICAST, 42, cfg_slice_42, cfg_chain_42, cfg_capture_42, 1'b1, 20));
-    drain();
-
-    // disable seen one edge before node 42 latches its word
-    queue_idle(4);
-    header = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
-    slot_edge = edges[44] + 2;
-    schedule(slot_edge - 1, EVENT_ENABLE, 2, 1'b0);
-    schedule(slot_edge + 4, EVENT_ENABLE, 2, 1'b1);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 43, unavailable_of(42, 1'b0), "disable seen the edge before");
-
-    // disable seen at the edge that latches the word
-    queue_idle(4);
-    header = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
-    slot_edge = edges[44] + 2;
-    schedule(slot_edge, EVENT_ENABLE, 2, 1'b0);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 43, status_of(42, 1'b1, 1'b0, 1'b0), "disable seen at the latching edge");
-
-    // configuration while disabled is not applied, and re-enable mid-packet waits
-    void'(send_cfg(DEST_UNICAST, 42, '0, '0, '0, 1'b1, 20));
-    queue_idle(4);
-    header_edge = next_edge();
-    header = send_page_request(42, 0, 1'b0, 1'b1, 0);
-    schedule(header_edge + 2, EVENT_ENABLE, 2, 1'b1);
-    drain();
-    frame = take_frame(header);
-    expect_unavailable_page(frame, unavailable_of(42, 1'b0), "re-enabled mid-packet");
-
-    header = send_page_request(42, 0, 1'b0, 1'b1, 20);
-    drain();
-    frame = take_frame(header);
-    expect_node_page(frame, 32'hA500_026A, cfg_slice_42, cfg_chain_42, cfg_capture_42,
-                     "configuration kept across disable");
-    intent[2] = '{cfg_slice_42, cfg_chain_42, cfg_capture_42};
-  endtask
-
-  // return mode on node 42: a pattern, a capture that inverts the chains, and the next pattern
-  task automatic directed_return();
-    logic [WordWidth-1:0] header;
-    logic [WordWidth-1:0] expected;
-    word_queue_t first;
-    word_queue_t second;
-    frame_record frame;
-    longint edges[$];
-    int unsigned lag;
-
-    void'(send_cfg(DEST_UNICAST, 42, slice_word(0, 4, 0, 0, 24, SCAN_RETURN), chain_word(7, 8, 2),
-                   capture_word(2, 1, 1, 16'h0000), 1'b1, 0));
-    lag = 4;
-    first = random_payload(2 + (7 + lag) * 2);
-    first[0] = {4'd0, 1'b0, 1'b1, 1'b1, 1'b1, 12'd0, 12'd1};
-    first[1] = 32'd0;
-    queue_packet(make_header(OP_STREAM, DEST_UNICAST, 42, 1'b1, first.size()), first, 1'b1, 10,
-                 edges);
-    queue_packet(make_header(OP_CAPTURE, DEST_UNICAST, 42, 1'b0, 0), random_payload(0), 1'b1, 0,
-                 edges);
-    second = random_payload(2 + (7 + lag) * 2);
-    second[0] = {4'd0, 1'b1, 1'b1, 1'b1, 1'b1, 12'd1, 12'd2};
-    second[1] = 32'd0;
-    header = make_header(OP_STREAM, DEST_UNICAST, 42, 1'b1, second.size());
-    queue_packet(header, second, 1'b1, 10, edges);
-    drain();
-
-    // both patterns have the same header, so the second frame is taken
-    frame = take_frame(header);
-    frame = take_frame(header);
-
-    // chain j at shift s unloads the inverted stimulus bit j of shift s of the first pattern
-    for (int unsigned shift = 0; shift < 7; shift++) begin
-      for (int unsigned position = 0; position < 2; position++) begin
-        expected = second[2+(shift+lag)*2+position];
-        expected[27:24] = ~first[2+shift*2+position][3:0];
-        expect_word(frame, 2 + (shift + lag) * 2 + position, expected,
-                    $sformatf("returned shift %0d word %0d", shift, position));
-      end
-    end
-    for (int unsigned index = 0; index < 2 + lag * 2; index++) begin
-      expect_word(frame, index, second[index], "words before the returned data");
-    end
-    intent[2] = '{slice_word(0, 4, 0, 0, 24, SCAN_RETURN), chain_word(7, 8, 2),
-                  capture_word(2, 1, 1, 16'h0000)};
-    intent_loaded[2] = 12'd2;
-  endtask
-
-  // scan packets against the one-cycle session of an MBIST packet that finds no memory on node 42
-  function automatic void send_session(input int unsigned gap);
-    word_queue_t payload;
-    longint edges[$];
-    payload.push_back(32'h0000_0001);
-    payload.push_back(32'h0000_0211);
-    repeat (MbistLength - 2) payload.push_back('0);
-    queue_packet(make_header(OP_MBIST, DEST_UNICAST, 42, 1'b0, MbistLength), payload, 1'b1, 0,
-                 edges);
-    queue_idle(gap);
-  endfunction
-
-  function automatic void send_clear(input int unsigned node);
-    word_queue_t payload;
-    longint edges[$];
-    payload.push_back(32'd3);
-    queue_packet(make_header(OP_REPAIR, DEST_UNICAST, node, 1'b0, RepairLength), payload, 1'b1, 0,
-                 edges);
-  endfunction
-
-  task automatic directed_session();
-    logic [WordWidth-1:0] header;
-    logic [WordWidth-1:0] words[16];
-    word_queue_t stream;
-    frame_record frame;
-    longint edges[$];
-
-    // a stream header right behind the trailer is ignored and reported
-    send_clear(42);
-    send_session(0);
-    stream = random_payload(2 + (7 + 4) * 2);
-    stream[0] = {4'd0, 1'b1, 1'b1, 1'b1, 1'b1, 12'h456, 12'h123};
-    stream[1] = 32'd0;
-    header = make_header(OP_STREAM, DEST_UNICAST, 42, 1'b1, stream.size());
-    queue_packet(header, stream, 1'b1, 0, edges);
-    drain();
-    frame = take_frame(header);
-    foreach (stream[i]) expect_word(frame, i, stream[i], $sformatf("ignored stream word %0d", i));
-
-    header = send_page_request(42, 1, 1'b0, 1'b1, 0);
-    drain();
-    frame = take_frame(header);
-    words = '{default: '0};
-    words[3] = 32'h0000_0002;
-    words[4] = 32'h0456_0123;
-    expect_page(frame, words, "invalid list after a stream in a session");
-    header = send_page_request(42, 0, 1'b0, 1'b1, 0);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 1, 32'hA522_126A, "status after a stream in a session");
-    expect_word(frame, 5, 32'h0000_0002, "held pattern kept after a stream in a session");
-
-    // a capture right behind the trailer does not run
-    send_clear(42);
-    send_session(0);
-    queue_packet(make_header(OP_CAPTURE, DEST_UNICAST, 42, 1'b0, CaptureLength), random_payload(0),
-                 1'b1, 0, edges);
-    header = send_page_request(42, 0, 1'b0, 1'b1, 0);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 1, 32'hA522_026A, "status after a capture in a session");
-    expect_word(frame, 5, 32'h0000_0002, "no capture in a session");
-
-    // one idle word later the session is over and the capture runs
-    send_clear(42);
-    send_session(1);
-    queue_packet(make_header(OP_CAPTURE, DEST_UNICAST, 42, 1'b0, CaptureLength), random_payload(0),
-                 1'b1, 0, edges);
-    header = send_page_request(42, 0, 1'b0, 1'b1, 0);
-    drain();
-    frame = take_frame(header);
-    expect_word(frame, 1, 32'hA502_026A, "status after a capture behind a session");
-    expect_word(frame, 5, 32'h0000_1002, "capture after the session");
-  endtask
-
-  // node faults reduced to one packet or access each, run with +node_cases
-  function automatic void queue_cases(output logic [WordWidth-1:0] headers[3]);
-    word_queue_t stream;
-    word_queue_t payload;
-    longint edges[$];
-
-    // a CAPTURE with a bad trailer right behind the session is ignored because of the session
-    send_clear(42);
-    send_session(0);
-    queue_packet(make_header(OP_CAPTURE, DEST_UNICAST, 42, 1'b0, CaptureLength), random_payload(0),
-                 1'b0, 0, edges);
-    headers[0] = send_page_request(42, 0, 1'b0, 1'b1, 0);
-
-    // the same for a STREAM packet, which also lists its indices as invalid and passes
-    send_clear(42);
-    send_session(0);
-    stream = random_payload(2 + 4);
-    stream[0] = {4'd0, 1'b1, 1'b1, 1'b1, 1'b1, 12'h456, 12'h123};
-    stream[1] = 32'd0;
-    queue_packet(make_header(OP_STREAM, DEST_UNICAST, 42, 1'b0, stream.size()), stream, 1'b0, 0,
-                 edges);
-    headers[1] = send_page_request(42, 0, 1'b0, 1'b1, 0);
-
-    // an APB clear of results reaches node 42 two edges before its word of a summary frame
-    send_clear(42);
-    stream[0] = {4'd0, 1'b1, 1'b1, 1'b1, 1'b1, 12'h456, 12'h123};
-    stream[1] = 32'd3;
-    queue_packet(make_header(OP_STREAM, DEST_UNICAST, 42, 1'b0, stream.size()), stream, 1'b1, 0,
-                 edges);
-    headers[2] = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
-    repeat (edges[44] - 2 - (edge_count + 2) - ctrl_queue.size()) ctrl_queue.push_back('0);
-    ctrl_queue.push_back(make_access(CTRL_RING_WRITE, 42, 12, 32'd3));
-  endfunction
-
-  function automatic void check_cases(input logic [WordWidth-1:0] headers[3]);
-    frame_record frame;
-    frame = take_frame(headers[0]);
-    expect_word(frame, 1, 32'hA522_026A, "status after a capture with a bad trailer in a session");
-    frame = take_frame(headers[1]);
-    expect_word(frame, 1, 32'hA522_126A, "status after a stream with a bad trailer in a session");
-    frame = take_frame(headers[2]);
-    expect_word(frame, 43, 32'hA500_026A, "summary word one cycle after an APB clear of results");
-  endfunction
-
-  // a broadcast write to a partition register while node 0 is powered off
-  task automatic directed_broadcast_error();
-    schedule(edge_count + 2, EVENT_POWER, 0, 1'b0);
-    run(PowerWindow + 4);
-    ctrl_queue.push_back(make_access(CTRL_RING_BCAST, 0, 8, 32'h0123_4567));
-    ctrl_queue.push_back(make_access(CTRL_RING_BCAST, 0, 9, 32'h0000_0009));
-    run(NodeTotal + 4);
-    for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-      ctrl_queue.push_back(make_access(CTRL_RING_READ, NodeIds[slot], 8, '0));
-      ctrl_queue.push_back(make_access(CTRL_RING_READ, NodeIds[slot], 9, '0));
-    end
-    drain();
-    schedule(edge_count + 2, EVENT_POWER, 0, 1'b1);
-    run(PowerWindow + 4);
-  endtask
-
-  task automatic reset_mid_traffic();
-    logic [WordWidth-1:0] header;
-    frame_record frame;
-    longint edges[$];
-
-    queue_packet(make_header(OP_STREAM, DEST_BROADCAST, 0, 1'b1, 40), random_payload(40), 1'b1, 10,
-                 edges);
-    schedule(edges[20], EVENT_RESET, 0, 1'b0);
-    run(40);
-    schedule(edge_count + 2, EVENT_RESET, 0, 1'b1);
-    queue_packet(make_header(OP_STREAM, DEST_BROADCAST, 0, 1'b1, 6), random_payload(6), 1'b1, 0,
-                 edges);
-    run(30);
-    tail.frames.delete();
-
-    // configuration is gone after reset
-    header = send_page_request(17, 0, 1'b0, 1'b1, 20);
-    drain();
-    frame = take_frame(header);
-    expect_node_page(frame, 32'hA500_0051, '0, '0, '0, "node 17 after core reset");
-    foreach (intent[slot]) intent[slot] = '{default: '0};
-  endtask
-
-  // boundaries of the configuration rules, each read back through page 0 of node 0
-  task automatic directed_legality();
-    legality_case_t cases[$];
-    logic [WordWidth-1:0] header;
-    frame_record frame;
-
-    cases.push_back('{slice_word(31, 1, 0, 0, 0, SCAN_LOAD), chain_word(1, 64, 64),
-                    capture_word(0, 4, 31, 0), 1, 0, "widest chain and last bit"});
-    cases.push_back('{slice_word(24, 8, 16, 8, 0, SCAN_COMPARE), chain_word(9, 64, 8),
-                    capture_word(9, 1, 1, 0), 1, 0, "touching compare fields"});
-    cases.push_back('{slice_word(0, 8, 16, 4, 0, SCAN_COMPARE), chain_word(9, 8, 1),
-                    capture_word(9, 1, 1, 0), 0, 1, "stimulus overlaps mask"});
-    cases.push_back('{slice_word(8, 4, 0, 4, 0, SCAN_COMPARE), chain_word(9, 8, 2),
-                    capture_word(9, 1, 1, 0), 1, 0, "mask between expected and stimulus"});
-    cases.push_back('{slice_word(0, 8, 0, 0, 7, SCAN_RETURN), chain_word(9, 8, 1),
-                    capture_word(9, 1, 1, 0), 0, 1, "return field overlaps by one bit"});
-    cases.push_back('{slice_word(0, 8, 0, 0, 8, SCAN_RETURN), chain_word(9, 8, 1),
-                    capture_word(9, 1, 1, 0), 1, 0, "return field next to stimulus"});
-    cases.push_back('{slice_word(0, 9, 0, 0, 0, SCAN_LOAD), chain_word(9, 8, 1),
-                    capture_word(9, 1, 1, 0), 0, 1, "width 9"});
-    cases.push_back('{slice_word(25, 8, 0, 0, 0, SCAN_LOAD), chain_word(9, 8, 1),
-                    capture_word(9, 1, 1, 0), 0, 1, "stimulus past bit 31"});
-    cases.push_back('{slice_word(0, 8, 8, 28, 0, SCAN_COMPARE), chain_word(9, 8, 1),
-                    capture_word(9, 1, 1, 0), 0, 1, "mask past bit 31"});
-    cases.push_back('{slice_word(0, 1, 0, 0, 0, SCAN_LOAD), chain_word(1, 65, 65),
-                    capture_word(0, 1, 1, 0), 0, 1, "65 chains"});
-    cases.push_back('{slice_word(0, 2, 0, 0, 0, SCAN_LOAD), chain_word(1, 64, 65),
-                    capture_word(0, 1, 1, 0), 0, 1, "div 65"});
-    cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 9, 3),
-                    capture_word(0, 1, 1, 0), 1, 0, "div times width equals chains"});
-    cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 10, 3),
-                    capture_word(0, 1, 1, 0), 0, 1, "one chain too many"});
-    cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(0, 9, 3),
-                    capture_word(0, 1, 1, 0), 0, 1, "chain length 0"});
-    cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 0, 3),
-                    capture_word(0, 1, 1, 0), 0, 1, "no chains"});
-    cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 9, 3),
-                    capture_word(0, 5, 1, 0), 0, 1, "five pulses"});
-    cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 9, 3),
-                    capture_word(0, 0, 1, 0), 0, 1, "no pulse"});
-    cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 9, 3),
-                    capture_word(0, 1, 0, 0), 0, 1, "pulse spacing 0"});
-    cases.push_back('{slice_word(7, 0, 3, 3, 3, SCAN_OFF), chain_word(0, 0, 0),
-                    capture_word(0, 0, 0, 0), 0, 0, "mode off ignores the fields"});
-    cases.push_back('{slice_word(0, 0, 0, 0, 0, SCAN_OFF) | 32'h0400_0000, '0, '0, 0, 1,
-                    "reserved bit of the slice word"});
-    cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 9, 3) | 32'h4000_0000,
-                    capture_word(0, 1, 1, 0), 0, 1, "reserved bit of the chain word"});
-
-    foreach (cases[i]) begin
-      void'(send_cfg(DEST_UNICAST, 0, cases[i].slice, cases[i].chain, cases[i].capture, 1'b1, 20));
-      header = send_page_request(0, 0, 1'b0, 1'b1, 20);
-      drain();
-      frame = take_frame(header);
-      expect_node_page(frame, status_of(0, cases[i].valid, cases[i].error, 1'b0), cases[i].slice,
-                       cases[i].chain, cases[i].capture, cases[i].what);
-    end
-  endtask
-
-  // settle bits 7:4 and spacing bits 15:14 stay clear, so every capture ends inside the capture gap
-  function automatic int unsigned flip_bit();
-    int unsigned position;
-    do position = $urandom_range(0, 31); while (position inside {[4 : 7], 14, 15});
-    return position;
-  endfunction
-
-  // random configurations keep their fields in bits 23:0 and return fields in 31:24, so no node
-  // reads a field that another node returns into
-  function automatic void random_cfg(output logic [WordWidth-1:0] words[3]);
-    int unsigned width = $urandom_range(1, 8);
-    int unsigned mode = $urandom_range(1, 3);
-    int unsigned chains = $urandom_range(1, width * 8 > 64 ? 64 : width * 8);
-    int unsigned div = (chains + width - 1) / width + $urandom_range(0, 2);
-    int unsigned blocks[3] = '{0, 8, 16};
-    int unsigned offsets[3];
-    int unsigned pick;
-    blocks.shuffle();
-    foreach (offsets[i]) offsets[i] = blocks[i] + $urandom_range(0, 8 - width);
-    pick = $urandom_range(0, 99);
-    if (pick < 10) mode = 0;
-    words[0] = slice_word(offsets[0], width, offsets[1], offsets[2], 24 + $urandom_range(0, 8 - width),
-                          mode);
-    words[1] = chain_word($urandom_range(1, 24), chains, div);
-    words[2] = capture_word($urandom_range(0, 15), $urandom_range(1, 4), $urandom_range(1, 7),
-                            16'($urandom() & $urandom()));
-
-    // refused variants
-    if (pick >= 80 && pick < 88) words[0] = slice_word(offsets[0], width, offsets[1],
-                                                       offsets[0] + $urandom_range(0, width - 1),
-                                                       0, SCAN_COMPARE);
-    else if (pick >= 88 && pick < 94) words[$urandom_range(0, 2)] ^= 32'(1) << flip_bit();
-    else if (pick >= 94) words[0][31:26] = 6'($urandom_range(1, 63));
-  endfunction
-
-  function automatic int unsigned random_dest();
-    return $urandom_range(0, 9) == 0 ? AbsentId : NodeIds[$urandom_range(0, NodeTotal - 1)];
-  endfunction
-
-  function automatic word_queue_t mbist_payload();
-    word_queue_t payload;
-    int unsigned elements = $urandom_range(1, 8);
-    int unsigned fault = $urandom_range(0, 11);
-    logic [WordWidth-1:0] element;
-    payload.push_back($urandom());
-    payload.push_back({16'(0), 4'(elements), 3'($urandom_range(0, 2)), 1'($urandom()),
-                       4'($urandom_range(1, 15)), 1'b0, 3'($urandom_range(1, 4))});
-    for (int unsigned i = 0; i < MarchElements; i++) begin
-      element = '0;
-      element[1:0] = 2'($urandom_range(0, 2));
-      element[3:2] = 2'($urandom());
-      for (int unsigned op = 0; op < 4; op++) element[4+3*op+:3] = 3'($urandom_range(0, 3));
-      payload.push_back(element);
-    end
-    case (fault)
-      0: payload[1][2:0] = $urandom_range(0, 1) ? 3'd0 : 3'($urandom_range(5, 7));
-      1: payload[1][7:4] = '0;
-      2: payload[1][3] = 1'b1;
-      3: payload[1][11:9] = 3'($urandom_range(3, 7));
-      4: payload[1][31:16] = 16'($urandom_range(1, 65535));
-      5: payload[2+$urandom_range(0, elements-1)][1:0] = 2'd3;
-      6: payload[2][6:4] = 3'($urandom_range(4, 7));
-      7: payload[1][15:12] = $urandom_range(0, 1) ? 4'd0 : 4'($urandom_range(9, 15));
-      8: payload[2+$urandom_range(0, 7)][31:16] = 16'($urandom_range(1, 65535));
-      default: ;
-    endcase
-    return payload;
-  endfunction
-
-  // one pattern of one to three segments, shaped for the configuration meant for the reference node
-  function automatic void random_pattern(input enf_dest_mode_e mode, input int unsigned dest,
-                                         input int unsigned reference);
-    int unsigned length;
-    int unsigned div;
-    int unsigned lag;
-    int unsigned total;
-    int unsigned segments;
-    int unsigned start;
-    int unsigned count;
-    int unsigned pick;
-    logic [PatternIdWidth-1:0] load;
-    logic [PatternIdWidth-1:0] unload;
-    bit load_valid;
-    bit unload_valid;
-    bit first;
-    bit last;
-    bit trailer_ok;
-    word_queue_t payload;
-    longint edges[$];
-
-    if (intent[reference][0][25:24] != 0 && cfg_legal(intent[reference][0], intent[reference][1],
-                                                       intent[reference][2])) begin
-      length = intent[reference][1][15:0];
-      div = intent[reference][1][29:23];
-    end else begin
-      length = $urandom_range(1, 24);
-      div = $urandom_range(1, 8);
-    end
-    lag = (8 + div - 1) / div;
-    total = length + (intent[reference][0][25:24] == SCAN_RETURN ? lag : $urandom_range(0, 2));
-    segments = total > 3 ? $urandom_range(1, 3) : 1;
-    load = 12'(pattern_counter);
-    pattern_counter++;
-    unload = $urandom_range(0, 7) == 0 ? 12'($urandom()) : intent_loaded[reference];
-    load_valid = $urandom_range(0, 9) != 0;
-    unload_valid = $urandom_range(0, 4) != 0;
-    pick = $urandom_range(0, 99);
-
-    start = 0;
-    for (int unsigned segment = 0; segment < segments; segment++) begin
-      count = segment == segments - 1 ? total - start : $urandom_range(1, total - start - (segments - segment - 1));
-      first = segment == 0;
-      last = segment == segments - 1;
-      trailer_ok = $urandom_range(0, 19) != 0;
-      payload = random_payload(2 + count * div);
-      payload[0] = {4'd0, unload_valid, load_valid, last, first, unload, load};
-      payload[1] = {16'($urandom()) & 16'h0, 16'(start)};
-
-      // sequence faults
-      if (pick < 4 && first) payload[1][15:0] = 16'($urandom_range(1, 5));
-      if (pick >= 4 && pick < 8 && !first) payload[1][15:0] = 16'(start + 1);
-      if (pick >= 8 && pick < 11 && last && !first) break;
-      if (pick >= 11 && pick < 14 && first && segments > 1) begin
-        start += count;
-        continue;
-      end
-      if (pick >= 14 && pick < 16 && last) payload = random_payload(2 + (count - 1) * div);
-      if (pick >= 14 && pick < 16 && last) begin
-        payload[0] = {4'd0, unload_valid, load_valid, last, first, unload, load};
-        payload[1] = 32'(start);
-      end
-
-      queue_packet(make_header(OP_STREAM, mode, dest, $urandom_range(0, 1) == 1, payload.size()),
-                   payload, trailer_ok, $urandom_range(0, 20), edges);
-
-      // a memory test between two segments meets a pattern in progress
-      if (!last && $urandom_range(0, 5) == 0) begin
-        queue_packet(make_header(OP_MBIST, mode, dest, 1'b0, MbistLength), mbist_payload(), 1'b1,
-                     0, edges);
-      end
-      start += count;
-    end
-    if ($urandom_range(0, 9) < 6) begin
-      queue_packet(make_header(OP_CAPTURE, mode, dest, 1'b0, CaptureLength), random_payload(0),
-                   $urandom_range(0, 19) != 0, 0, edges);
-    end
-    if (load_valid) begin
-      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-        if (mode == DEST_BROADCAST || (mode == DEST_UNICAST && NodeIds[slot] == dest) ||
-            (mode == DEST_GROUP && intent[slot][2][16+dest])) begin
-          intent_loaded[slot] = load;
-        end
-      end
-    end
-  endfunction
-
-  function automatic void random_packet();
-    int unsigned choice = $urandom_range(0, 99);
-    int unsigned idle_percent = $urandom_range(0, 30);
-    bit trailer_ok = $urandom_range(0, 11) != 0;
-    enf_dest_mode_e mode = enf_dest_mode_e'($urandom_range(0, 9) < 6 ? 0 : $urandom_range(1, 2));
-    int unsigned dest = mode == DEST_UNICAST ? random_dest() : mode == DEST_GROUP ? $urandom_range(
-        0, 15
-    ) : 0;
-    int unsigned reference;
-    logic [WordWidth-1:0] cfg[3];
-    longint edges[$];
-    word_queue_t payload;
-
-    // patterns often follow the last pattern's target, so that held patterns get unloaded
-    if (choice >= 14 && choice < 40 && $urandom_range(0, 1) == 1) begin
-      mode = last_pattern_mode;
-      dest = last_pattern_dest;
-    end
-    last_pattern_mode = mode;
-    last_pattern_dest = dest;
-
-    reference = mode == DEST_UNICAST && slot_of(dest) < NodeTotal ? slot_of(dest) :
-        $urandom_range(0, NodeTotal - 1);
-    if (choice < 14) begin
-      random_cfg(cfg);
-      void'(send_cfg(mode, dest, cfg[0], cfg[1], cfg[2], trailer_ok, idle_percent));
-    end else if (choice < 40) begin
-      random_pattern(mode, dest, reference);
-    end else if (choice < 46) begin
-      queue_packet(make_header(OP_CAPTURE, mode, dest, $urandom_range(0, 1) == 1, CaptureLength),
-                   random_payload(0), trailer_ok, idle_percent, edges);
-    end else if (choice < 62) begin
-      void'(send_page_request(random_dest(), $urandom_range(0, 15), $urandom_range(0, 3) == 0,
-                              trailer_ok, idle_percent));
-    end else if (choice < 72) begin
-      payload = status_payload(0, 1'b0, SummaryLength);
-      queue_packet(make_header(OP_STATUS, mode == DEST_UNICAST ? DEST_BROADCAST : mode,
-                               mode == DEST_GROUP ? dest : 0, 1'b1, SummaryLength), payload,
-                   trailer_ok, idle_percent, edges);
-    end else if (choice < 75) begin
-      queue_packet(make_header(OP_STATUS, DEST_CONTROLLER, 0, 1'b1, StatusPageLength),
-                   status_payload(0, 1'b1, StatusPageLength), trailer_ok, idle_percent, edges);
-    end else if (choice < 84) begin
-      queue_packet(make_header(OP_MBIST, mode, dest, $urandom_range(0, 1) == 1, MbistLength),
-                   mbist_payload(), trailer_ok, idle_percent, edges);
-    end else if (choice < 95) begin
-      payload.push_back(random_action());
-      queue_packet(make_header(OP_REPAIR, mode, dest, $urandom_range(0, 1) == 1, RepairLength),
-                   payload, trailer_ok, idle_percent, edges);
-    end else begin
-      queue_packet(make_header(OP_CTRL, DEST_CONTROLLER, 0, 1'b0, CtrlLength), random_payload(
-                   CtrlLength), trailer_ok, idle_percent, edges);
-    end
-    if ($urandom_range(0, 3) == 0) queue_idle($urandom_range(1, 6));
-  endfunction
-
-  task automatic random_traffic(input int unsigned packets, input int unsigned resets);
-    int unsigned sent;
-    int unsigned reset_points[$];
-
-    repeat (resets) reset_points.push_back($urandom_range(1, packets - 1));
-    defer_headers = 1'b1;
-    ctrl_traffic = 1'b1;
-    sent = 0;
-    while (sent < packets) begin
-      if (drive_queue.size() < 4) begin
-        random_packet();
-        sent++;
-        foreach (reset_points[i]) begin
-          if (reset_points[i] == sent) begin
-            schedule(edge_count + 2 + $urandom_range(0, 20), EVENT_RESET, 0, 1'b0);
-            schedule(edge_count + 26 + $urandom_range(0, 3), EVENT_RESET, 0, 1'b1);
-            capture_queue_edge = -1000;
-            stream_queue_edge = -100;
-            foreach (intent[slot]) intent[slot] = '{default: '0};
+    endfunction
+
+    function void expect_unavailable_page(input frame_record frame,
+                                          input logic [WordWidth-1:0] value, input string what);
+      logic [WordWidth-1:0] words[16];
+      words = '{default: value};
+      expect_page(frame, words, what);
+    endfunction
+
+    function void expect_node_page(input frame_record frame, input logic [WordWidth-1:0] status,
+                                   input logic [WordWidth-1:0] slice,
+                                   input logic [WordWidth-1:0] chain,
+                                   input logic [WordWidth-1:0] capture, input string what);
+      logic [WordWidth-1:0] words[16];
+      words = '{default: '0};
+      words[0] = status;
+      words[1] = slice;
+      words[2] = chain;
+      words[3] = capture;
+      words[5] = 32'h0000_0003;
+      expect_page(frame, words, what);
+    endfunction
+
+    // packet shorthands, each returns the header it sent
+    function logic [WordWidth-1:0] send_cfg(
+        input enf_dest_mode_e mode, input int unsigned dest, input logic [WordWidth-1:0] slice,
+        input logic [WordWidth-1:0] chain, input logic [WordWidth-1:0] capture,
+        input bit trailer_ok, input int unsigned idle_percent);
+      logic [WordWidth-1:0] header;
+      word_queue_t payload;
+      longint edges[$];
+      header  = make_header(OP_CFG, mode, dest, 1'b1, CfgLength);
+      payload = '{slice, chain, capture};
+      queue_packet(header, payload, trailer_ok, idle_percent, edges);
+      if (trailer_ok) begin
+        for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+          if (mode == DEST_BROADCAST || (mode == DEST_UNICAST && NodeIds[slot] == dest) ||
+              (mode == DEST_GROUP && intent[slot][2][16+dest])) begin
+            intent[slot] = '{slice, chain, capture};
           end
         end
       end
+      return header;
+    endfunction
 
-      // power and enable changes, power-on only away from headers in flight
-      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-        // partition registers leave reset at a time that is not specified, so no write is near
-        if (!node_power_on[slot] && $urandom_range(0, 59) == 0 &&
-            edge_count + 2 > last_header_edge + 5 && edge_count > last_effect_edge + 6) begin
-          schedule(edge_count + 2, EVENT_POWER, slot, 1'b1);
-        end else if (node_power_on[slot] && $urandom_range(0, 899) == 0 &&
-                     edge_count > last_effect_edge + 6) begin
-          schedule(edge_count + 2, EVENT_POWER, slot, 1'b0);
-        end
-        if (!regs_node_enable[slot] && $urandom_range(0, 39) == 0) begin
-          schedule(edge_count + 2, EVENT_ENABLE, slot, 1'b1);
-        end else if (regs_node_enable[slot] && $urandom_range(0, 699) == 0 && !mbist_near()) begin
-          schedule(edge_count + 2, EVENT_ENABLE, slot, 1'b0);
+    function logic [WordWidth-1:0] send_page_request(
+        input int unsigned dest, input int unsigned page, input bit clear, input bit trailer_ok,
+        input int unsigned idle_percent);
+      logic [WordWidth-1:0] header;
+      longint edges[$];
+      header = make_header(OP_STATUS, DEST_UNICAST, dest, 1'b1, StatusPageLength);
+      queue_packet(header, status_payload(page, clear, StatusPageLength), trailer_ok, idle_percent,
+                   edges);
+      return header;
+    endfunction
+
+    function logic [WordWidth-1:0] send_summary(
+        input enf_dest_mode_e mode, input int unsigned group, input int unsigned idle_percent,
+        output word_queue_t payload, output longint edges[$]);
+      logic [WordWidth-1:0] header;
+      header  = make_header(OP_STATUS, mode, group, 1'b1, SummaryLength);
+      payload = status_payload(0, 1'b0, SummaryLength);
+      queue_packet(header, payload, 1'b1, idle_percent, edges);
+      return header;
+    endfunction
+
+    function logic [WordWidth-1:0] status_of(input int unsigned id, input bit valid,
+                                             input bit error, input bit lost);
+      return {8'hA5, 13'd0, error, valid, 1'b0, lost, 1'b1, 6'(id)};
+    endfunction
+
+    function logic [WordWidth-1:0] unavailable_of(input int unsigned id, input bit lost);
+      return {8'h5A, 16'd0, lost, 1'b0, 6'(id)};
+    endfunction
+
+    // directed scenarios
+    logic [WordWidth-1:0] cfg_slice_17;
+    logic [WordWidth-1:0] cfg_chain_17;
+    logic [WordWidth-1:0] cfg_capture_17;
+    logic [WordWidth-1:0] cfg_slice_42;
+    logic [WordWidth-1:0] cfg_chain_42;
+    logic [WordWidth-1:0] cfg_capture_42;
+
+    task directed_basic();
+      logic [WordWidth-1:0] header;
+      frame_record frame;
+      word_queue_t payload;
+      longint edges[$];
+
+      // broadcast summary with every node fresh
+      header = send_summary(DEST_BROADCAST, 0, 20, payload, edges);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 0, payload[0], "summary page word");
+      expect_word(frame, 1, 32'hA500_0040, "summary node 0");
+      expect_word(frame, 2, payload[2], "summary word 2");
+      expect_word(frame, 18, 32'hA500_0051, "summary node 17");
+      expect_word(frame, 43, 32'hA500_006A, "summary node 42");
+      expect_word(frame, 64, 32'hA500_007F, "summary node 63");
+
+      // unicast configuration and page 0
+      cfg_slice_17   = slice_word(0, 8, 8, 16, 0, SCAN_COMPARE);
+      cfg_chain_17   = chain_word(1536, 64, 8);
+      cfg_capture_17 = capture_word(4, 2, 3, 16'h0009);
+      void'(send_cfg(DEST_UNICAST, 17, cfg_slice_17, cfg_chain_17, cfg_capture_17, 1'b1, 20));
+      header = send_page_request(17, 0, 1'b0, 1'b1, 20);
+      drain();
+      frame = take_frame(header);
+      expect_node_page(frame, 32'hA500_0251, 32'h0104_1100, 32'h0440_0600, 32'h0009_1A04,
+                       "node 17 page 0");
+
+      header = send_page_request(42, 0, 1'b0, 1'b1, 20);
+      drain();
+      frame = take_frame(header);
+      expect_node_page(frame, 32'hA500_006A, '0, '0, '0, "node 42 page 0 before any CFG");
+
+      header = send_page_request(17, 5, 1'b0, 1'b1, 20);
+      drain();
+      frame = take_frame(header);
+      expect_unavailable_page(frame, '0, "node 17 page 5");
+    endtask
+
+    task directed_groups();
+      logic [WordWidth-1:0] header;
+      frame_record frame;
+      word_queue_t payload;
+      longint edges[$];
+
+      // everyone in group 1, node 42 also in group 5
+      void'(send_cfg(DEST_BROADCAST, 0, '0, '0, capture_word(0, 0, 0, 16'h0002), 1'b1, 20));
+      cfg_slice_42   = slice_word(3, 5, 0, 0, 0, SCAN_LOAD);
+      cfg_chain_42   = chain_word(100, 20, 4);
+      cfg_capture_42 = capture_word(1, 1, 1, 16'h0022);
+      void'(send_cfg(DEST_UNICAST, 42, '0, '0, capture_word(0, 0, 0, 16'h0022), 1'b1, 20));
+      void'(send_cfg(DEST_GROUP, 5, cfg_slice_42, cfg_chain_42, cfg_capture_42, 1'b1, 20));
+
+      header = send_summary(DEST_GROUP, 1, 20, payload, edges);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 1, 32'hA500_0040, "group 1 node 0");
+      expect_word(frame, 18, 32'hA500_0051, "group 1 node 17");
+      expect_word(frame, 43, 32'hA500_026A, "group 1 node 42");
+      expect_word(frame, 64, 32'hA500_007F, "group 1 node 63");
+
+      header = send_summary(DEST_GROUP, 5, 20, payload, edges);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 1, payload[1], "group 5 non-member node 0");
+      expect_word(frame, 18, payload[18], "group 5 non-member node 17");
+      expect_word(frame, 43, 32'hA500_026A, "group 5 node 42");
+      expect_word(frame, 64, payload[64], "group 5 non-member node 63");
+
+      header = send_page_request(42, 0, 1'b0, 1'b1, 20);
+      drain();
+      frame = take_frame(header);
+      expect_node_page(frame, 32'hA500_026A, cfg_slice_42, cfg_chain_42, cfg_capture_42,
+                       "node 42 page 0 after group CFG");
+    endtask
+
+    task directed_refusals();
+      logic [WordWidth-1:0] header;
+      logic [WordWidth-1:0] slice;
+      logic [WordWidth-1:0] chain;
+      logic [WordWidth-1:0] capture;
+      frame_record frame;
+      word_queue_t payload;
+      longint edges[$];
+
+      // overlapping expected and mask fields, still joins group 8
+      slice   = slice_word(0, 8, 8, 10, 0, SCAN_COMPARE);
+      chain   = chain_word(10, 8, 1);
+      capture = capture_word(2, 1, 1, 16'h0100);
+      void'(send_cfg(DEST_UNICAST, 63, slice, chain, capture, 1'b1, 20));
+      header = send_page_request(63, 0, 1'b0, 1'b1, 20);
+      drain();
+      frame = take_frame(header);
+      expect_node_page(frame, 32'hA500_047F, slice, chain, capture, "refused CFG on node 63");
+
+      header = send_summary(DEST_GROUP, 8, 20, payload, edges);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 64, 32'hA500_047F, "refused CFG membership applies");
+      expect_word(frame, 1, payload[1], "node 0 outside group 8");
+
+      // too few bits per shift for the chain count
+      slice   = slice_word(0, 4, 0, 0, 0, SCAN_LOAD);
+      chain   = chain_word(10, 9, 2);
+      capture = capture_word(2, 1, 1, 16'h0000);
+      void'(send_cfg(DEST_UNICAST, 0, slice, chain, capture, 1'b1, 20));
+      header = send_page_request(0, 0, 1'b0, 1'b1, 20);
+      drain();
+      frame = take_frame(header);
+      expect_node_page(frame, 32'hA500_0440, slice, chain, capture, "refused div on node 0");
+
+      // a bad trailer leaves node 17 as it was
+      void'(send_cfg(
+          DEST_UNICAST,
+          17,
+          slice_word(
+              1, 1, 0, 0, 0, SCAN_LOAD
+          ),
+          chain_word(
+              1, 1, 1
+          ),
+          capture_word(
+              1, 1, 1, 16'hFFFF
+          ),
+          1'b0,
+          20
+      ));
+      header = send_page_request(17, 0, 1'b0, 1'b1, 20);
+      drain();
+      frame = take_frame(header);
+      expect_node_page(frame, 32'hA500_0051, '0, '0, capture_word(0, 0, 0, 16'h0002),
+                       "bad trailer CFG not applied");
+    endtask
+
+    // a CFG trailer and the next header on consecutive edges
+    task directed_back_to_back();
+      logic [WordWidth-1:0] header;
+      frame_record frame;
+      word_queue_t payload;
+      longint edges[$];
+
+      void'(send_cfg(DEST_UNICAST, 0, '0, '0, capture_word(0, 0, 0, 16'h0040), 1'b1, 0));
+      header = send_summary(DEST_GROUP, 6, 0, payload, edges);
+      void'(send_cfg(DEST_UNICAST, 0, '0, '0, capture_word(0, 0, 0, 16'h0000), 1'b1, 0));
+      void'(send_summary(DEST_GROUP, 6, 0, payload, edges));
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 1, 32'hA500_0040, "membership in force on the next edge");
+      frame = take_frame(header);
+      expect_word(frame, 1, payload[1], "membership removed on the next edge");
+    endtask
+
+    task directed_power();
+      logic [WordWidth-1:0] header;
+      frame_record frame;
+      word_queue_t payload;
+      longint edges[$];
+      longint header_edge;
+
+      // node 17 powers off while a stream passes
+      void'(send_cfg(DEST_UNICAST, 17, cfg_slice_17, cfg_chain_17, cfg_capture_17, 1'b1, 0));
+      queue_packet(make_header(OP_STREAM, DEST_BROADCAST, 0, 1'b1, 30), random_payload(30), 1'b1,
+                   20, edges);
+      schedule(edges[10], EVENT_POWER, 1, 1'b0);
+      drain();
+
+      // in one summary, node 42 drops so its word latches at e+2, node 63 so its word latches at e+1
+      queue_idle(4);
+      header = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
+      schedule(edges[44], EVENT_POWER, 2, 1'b0);
+      schedule(edges[65] + 2, EVENT_POWER, 3, 1'b0);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 18, unavailable_of(17, 1'b1), "node 17 off");
+      expect_word(frame, 43, unavailable_of(42, 1'b1), "node 42 word at the power drop");
+      expect_word(frame, 64, status_of(63, 1'b0, 1'b1, 1'b0), "node 63 word before the drop");
+
+      header = send_page_request(17, 0, 1'b0, 1'b1, 20);
+      drain();
+      frame = take_frame(header);
+      expect_unavailable_page(frame, unavailable_of(17, 1'b1), "page request to node 17 off");
+
+      // node 17 returns during a summary and waits for the next header
+      queue_idle(4);
+      header = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
+      schedule(edges[0] + 1, EVENT_POWER, 1, 1'b1);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 18, unavailable_of(17, 1'b1), "node 17 powered on mid-packet");
+
+      // header at node 63 exactly five edges after power-on, at node 42 one edge after
+      queue_idle(8);
+      header_edge = next_edge();
+      schedule(header_edge + 3 - 5, EVENT_POWER, 3, 1'b1);
+      schedule(header_edge + 2 - 1, EVENT_POWER, 2, 1'b1);
+      header = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 18, status_of(17, 1'b0, 1'b0, 1'b1), "node 17 after power-on");
+      expect_word(frame, 43, unavailable_of(42, 1'b1), "node 42 header one edge after power-on");
+      expect_word(frame, 64, status_of(63, 1'b0, 1'b0, 1'b1), "node 63 header five edges after");
+
+      // clear_lost needs a good trailer
+      header = send_page_request(17, 0, 1'b1, 1'b0, 20);
+      drain();
+      header = send_page_request(17, 0, 1'b1, 1'b1, 20);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 1, status_of(17, 1'b0, 1'b0, 1'b1), "clear with a bad trailer");
+      frame = take_frame(header);
+      expect_word(frame, 1, status_of(17, 1'b0, 1'b0, 1'b1), "frame of the clear shows the loss");
+      void'(send_page_request(42, 0, 1'b1, 1'b1, 20));
+      void'(send_page_request(63, 0, 1'b1, 1'b1, 20));
+      header = send_summary(DEST_BROADCAST, 0, 20, payload, edges);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 18, status_of(17, 1'b0, 1'b0, 1'b0), "node 17 loss cleared");
+      expect_word(frame, 43, status_of(42, 1'b0, 1'b0, 1'b0), "node 42 loss cleared");
+    endtask
+
+    task directed_enable();
+      logic [WordWidth-1:0] header;
+      frame_record frame;
+      word_queue_t payload;
+      longint edges[$];
+      longint slot_edge;
+      longint header_edge;
+
+      void'(send_cfg(DEST_UNICAST, 42, cfg_slice_42, cfg_chain_42, cfg_capture_42, 1'b1, 20));
+      drain();
+
+      // disable seen one edge before node 42 latches its word
+      queue_idle(4);
+      header = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
+      slot_edge = edges[44] + 2;
+      schedule(slot_edge - 1, EVENT_ENABLE, 2, 1'b0);
+      schedule(slot_edge + 4, EVENT_ENABLE, 2, 1'b1);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 43, unavailable_of(42, 1'b0), "disable seen the edge before");
+
+      // disable seen at the edge that latches the word
+      queue_idle(4);
+      header = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
+      slot_edge = edges[44] + 2;
+      schedule(slot_edge, EVENT_ENABLE, 2, 1'b0);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 43, status_of(42, 1'b1, 1'b0, 1'b0), "disable seen at the latching edge");
+
+      // configuration while disabled is not applied, and re-enable mid-packet waits
+      void'(send_cfg(DEST_UNICAST, 42, '0, '0, '0, 1'b1, 20));
+      queue_idle(4);
+      header_edge = next_edge();
+      header = send_page_request(42, 0, 1'b0, 1'b1, 0);
+      schedule(header_edge + 2, EVENT_ENABLE, 2, 1'b1);
+      drain();
+      frame = take_frame(header);
+      expect_unavailable_page(frame, unavailable_of(42, 1'b0), "re-enabled mid-packet");
+
+      header = send_page_request(42, 0, 1'b0, 1'b1, 20);
+      drain();
+      frame = take_frame(header);
+      expect_node_page(frame, 32'hA500_026A, cfg_slice_42, cfg_chain_42, cfg_capture_42,
+                       "configuration kept across disable");
+      intent[2] = '{cfg_slice_42, cfg_chain_42, cfg_capture_42};
+    endtask
+
+    // return mode on node 42: a pattern, a capture that inverts the chains, and the next pattern
+    task directed_return();
+      logic [WordWidth-1:0] header;
+      logic [WordWidth-1:0] expected;
+      word_queue_t first;
+      word_queue_t second;
+      frame_record frame;
+      longint edges[$];
+      int unsigned lag;
+
+      void'(send_cfg(
+          DEST_UNICAST,
+          42,
+          slice_word(
+              0, 4, 0, 0, 24, SCAN_RETURN
+          ),
+          chain_word(
+              7, 8, 2
+          ),
+          capture_word(
+              2, 1, 1, 16'h0000
+          ),
+          1'b1,
+          0
+      ));
+      lag = 4;
+      first = random_payload(2 + (7 + lag) * 2);
+      first[0] = {4'd0, 1'b0, 1'b1, 1'b1, 1'b1, 12'd0, 12'd1};
+      first[1] = 32'd0;
+      queue_packet(make_header(OP_STREAM, DEST_UNICAST, 42, 1'b1, first.size()), first, 1'b1, 10,
+                   edges);
+      queue_packet(make_header(OP_CAPTURE, DEST_UNICAST, 42, 1'b0, 0), random_payload(0), 1'b1, 0,
+                   edges);
+      second = random_payload(2 + (7 + lag) * 2);
+      second[0] = {4'd0, 1'b1, 1'b1, 1'b1, 1'b1, 12'd1, 12'd2};
+      second[1] = 32'd0;
+      header = make_header(OP_STREAM, DEST_UNICAST, 42, 1'b1, second.size());
+      queue_packet(header, second, 1'b1, 10, edges);
+      drain();
+
+      // both patterns have the same header, so the second frame is taken
+      frame = take_frame(header);
+      frame = take_frame(header);
+
+      // chain j at shift s unloads the inverted stimulus bit j of shift s of the first pattern
+      for (int unsigned shift = 0; shift < 7; shift++) begin
+        for (int unsigned position = 0; position < 2; position++) begin
+          expected = second[2+(shift+lag)*2+position];
+          expected[27:24] = ~first[2+shift*2+position][3:0];
+          expect_word(frame, 2 + (shift + lag) * 2 + position, expected, $sformatf(
+                      "returned shift %0d word %0d", shift, position));
         end
       end
-      tick();
-    end
+      for (int unsigned index = 0; index < 2 + lag * 2; index++) begin
+        expect_word(frame, index, second[index], "words before the returned data");
+      end
+      intent[2] = '{
+          slice_word(0, 4, 0, 0, 24, SCAN_RETURN),
+          chain_word(7, 8, 2),
+          capture_word(2, 1, 1, 16'h0000)
+      };
+      intent_loaded[2] = 12'd2;
+    endtask
 
-    // everything back on once the ring is quiet
-    ctrl_traffic = 1'b0;
-    drain();
-    for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-      if (!node_power_on[slot]) schedule(edge_count + 2, EVENT_POWER, slot, 1'b1);
-      schedule(edge_count + 2, EVENT_ENABLE, slot, 1'b1);
-    end
-    run(12);
-    defer_headers = 1'b0;
-  endtask
+    // scan packets against the one-cycle session of an MBIST packet that finds no memory on node 42
+    function void send_session(input int unsigned gap);
+      word_queue_t payload;
+      longint edges[$];
+      payload.push_back(32'h0000_0001);
+      payload.push_back(32'h0000_0211);
+      repeat (MbistLength - 2) payload.push_back('0);
+      queue_packet(make_header(OP_MBIST, DEST_UNICAST, 42, 1'b0, MbistLength), payload, 1'b1, 0,
+                   edges);
+      queue_idle(gap);
+    endfunction
+
+    function void send_clear(input int unsigned node);
+      word_queue_t payload;
+      longint edges[$];
+      payload.push_back(32'd3);
+      queue_packet(make_header(OP_REPAIR, DEST_UNICAST, node, 1'b0, RepairLength), payload, 1'b1, 0,
+                   edges);
+    endfunction
+
+    task directed_session();
+      logic [WordWidth-1:0] header;
+      logic [WordWidth-1:0] words[16];
+      word_queue_t stream;
+      frame_record frame;
+      longint edges[$];
+
+      // a stream header right behind the trailer is ignored and reported
+      send_clear(42);
+      send_session(0);
+      stream = random_payload(2 + (7 + 4) * 2);
+      stream[0] = {4'd0, 1'b1, 1'b1, 1'b1, 1'b1, 12'h456, 12'h123};
+      stream[1] = 32'd0;
+      header = make_header(OP_STREAM, DEST_UNICAST, 42, 1'b1, stream.size());
+      queue_packet(header, stream, 1'b1, 0, edges);
+      drain();
+      frame = take_frame(header);
+      foreach (stream[i]) expect_word(frame, i, stream[i], $sformatf("ignored stream word %0d", i));
+
+      header = send_page_request(42, 1, 1'b0, 1'b1, 0);
+      drain();
+      frame = take_frame(header);
+      words = '{default: '0};
+      words[3] = 32'h0000_0002;
+      words[4] = 32'h0456_0123;
+      expect_page(frame, words, "invalid list after a stream in a session");
+      header = send_page_request(42, 0, 1'b0, 1'b1, 0);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 1, 32'hA522_126A, "status after a stream in a session");
+      expect_word(frame, 5, 32'h0000_0002, "held pattern kept after a stream in a session");
+
+      // a capture right behind the trailer does not run
+      send_clear(42);
+      send_session(0);
+      queue_packet(make_header(OP_CAPTURE, DEST_UNICAST, 42, 1'b0, CaptureLength), random_payload(0
+                   ), 1'b1, 0, edges);
+      header = send_page_request(42, 0, 1'b0, 1'b1, 0);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 1, 32'hA522_026A, "status after a capture in a session");
+      expect_word(frame, 5, 32'h0000_0002, "no capture in a session");
+
+      // one idle word later the session is over and the capture runs
+      send_clear(42);
+      send_session(1);
+      queue_packet(make_header(OP_CAPTURE, DEST_UNICAST, 42, 1'b0, CaptureLength), random_payload(0
+                   ), 1'b1, 0, edges);
+      header = send_page_request(42, 0, 1'b0, 1'b1, 0);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 1, 32'hA502_026A, "status after a capture behind a session");
+      expect_word(frame, 5, 32'h0000_1002, "capture after the session");
+    endtask
+
+    // node faults reduced to one packet or access each, run with +node_cases
+    function void queue_cases(output logic [WordWidth-1:0] headers[3]);
+      word_queue_t stream;
+      word_queue_t payload;
+      longint edges[$];
+
+      // a CAPTURE with a bad trailer right behind the session is ignored because of the session
+      send_clear(42);
+      send_session(0);
+      queue_packet(make_header(OP_CAPTURE, DEST_UNICAST, 42, 1'b0, CaptureLength), random_payload(0
+                   ), 1'b0, 0, edges);
+      headers[0] = send_page_request(42, 0, 1'b0, 1'b1, 0);
+
+      // the same for a STREAM packet, which also lists its indices as invalid and passes
+      send_clear(42);
+      send_session(0);
+      stream = random_payload(2 + 4);
+      stream[0] = {4'd0, 1'b1, 1'b1, 1'b1, 1'b1, 12'h456, 12'h123};
+      stream[1] = 32'd0;
+      queue_packet(make_header(OP_STREAM, DEST_UNICAST, 42, 1'b0, stream.size()), stream, 1'b0, 0,
+                   edges);
+      headers[1] = send_page_request(42, 0, 1'b0, 1'b1, 0);
+
+      // an APB clear of results reaches node 42 two edges before its word of a summary frame
+      send_clear(42);
+      stream[0] = {4'd0, 1'b1, 1'b1, 1'b1, 1'b1, 12'h456, 12'h123};
+      stream[1] = 32'd3;
+      queue_packet(make_header(OP_STREAM, DEST_UNICAST, 42, 1'b0, stream.size()), stream, 1'b1, 0,
+                   edges);
+      headers[2] = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
+      repeat (edges[44] - 2 - (edge_count + 2) - ctrl_queue.size()) ctrl_queue.push_back('0);
+      ctrl_queue.push_back(make_access(CTRL_RING_WRITE, 42, 12, 32'd3));
+    endfunction
+
+    function void check_cases(input logic [WordWidth-1:0] headers[3]);
+      frame_record frame;
+      frame = take_frame(headers[0]);
+      expect_word(frame, 1, 32'hA522_026A,
+                  "status after a capture with a bad trailer in a session");
+      frame = take_frame(headers[1]);
+      expect_word(frame, 1, 32'hA522_126A, "status after a stream with a bad trailer in a session");
+      frame = take_frame(headers[2]);
+      expect_word(frame, 43, 32'hA500_026A, "summary word one cycle after an APB clear of results");
+    endfunction
+
+    // a broadcast write to a partition register while node 0 is powered off
+    task directed_broadcast_error();
+      schedule(edge_count + 2, EVENT_POWER, 0, 1'b0);
+      run(PowerWindow + 4);
+      ctrl_queue.push_back(make_access(CTRL_RING_BCAST, 0, 8, 32'h0123_4567));
+      ctrl_queue.push_back(make_access(CTRL_RING_BCAST, 0, 9, 32'h0000_0009));
+      run(NodeTotal + 4);
+      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+        ctrl_queue.push_back(make_access(CTRL_RING_READ, NodeIds[slot], 8, '0));
+        ctrl_queue.push_back(make_access(CTRL_RING_READ, NodeIds[slot], 9, '0));
+      end
+      drain();
+      schedule(edge_count + 2, EVENT_POWER, 0, 1'b1);
+      run(PowerWindow + 4);
+    endtask
+
+    task reset_mid_traffic();
+      logic [WordWidth-1:0] header;
+      frame_record frame;
+      longint edges[$];
+
+      queue_packet(make_header(OP_STREAM, DEST_BROADCAST, 0, 1'b1, 40), random_payload(40), 1'b1,
+                   10, edges);
+      schedule(edges[20], EVENT_RESET, 0, 1'b0);
+      run(40);
+      schedule(edge_count + 2, EVENT_RESET, 0, 1'b1);
+      queue_packet(make_header(OP_STREAM, DEST_BROADCAST, 0, 1'b1, 6), random_payload(6), 1'b1, 0,
+                   edges);
+      run(30);
+      tail.frames.delete();
+
+      // configuration is gone after reset
+      header = send_page_request(17, 0, 1'b0, 1'b1, 20);
+      drain();
+      frame = take_frame(header);
+      expect_node_page(frame, 32'hA500_0051, '0, '0, '0, "node 17 after core reset");
+      foreach (intent[slot]) intent[slot] = '{default: '0};
+    endtask
+
+    // boundaries of the configuration rules, each read back through page 0 of node 0
+    task directed_legality();
+      legality_case_t cases[$];
+      logic [WordWidth-1:0] header;
+      frame_record frame;
+
+      cases.push_back('{slice_word(31, 1, 0, 0, 0, SCAN_LOAD), chain_word(1, 64, 64),
+                      capture_word(0, 4, 31, 0), 1, 0, "widest chain and last bit"});
+      cases.push_back('{slice_word(24, 8, 16, 8, 0, SCAN_COMPARE), chain_word(9, 64, 8),
+                      capture_word(9, 1, 1, 0), 1, 0, "touching compare fields"});
+      cases.push_back('{slice_word(0, 8, 16, 4, 0, SCAN_COMPARE), chain_word(9, 8, 1),
+                      capture_word(9, 1, 1, 0), 0, 1, "stimulus overlaps mask"});
+      cases.push_back('{slice_word(8, 4, 0, 4, 0, SCAN_COMPARE), chain_word(9, 8, 2),
+                      capture_word(9, 1, 1, 0), 1, 0, "mask between expected and stimulus"});
+      cases.push_back('{slice_word(0, 8, 0, 0, 7, SCAN_RETURN), chain_word(9, 8, 1),
+                      capture_word(9, 1, 1, 0), 0, 1, "return field overlaps by one bit"});
+      cases.push_back('{slice_word(0, 8, 0, 0, 8, SCAN_RETURN), chain_word(9, 8, 1),
+                      capture_word(9, 1, 1, 0), 1, 0, "return field next to stimulus"});
+      cases.push_back('{slice_word(0, 9, 0, 0, 0, SCAN_LOAD), chain_word(9, 8, 1),
+                      capture_word(9, 1, 1, 0), 0, 1, "width 9"});
+      cases.push_back('{slice_word(25, 8, 0, 0, 0, SCAN_LOAD), chain_word(9, 8, 1),
+                      capture_word(9, 1, 1, 0), 0, 1, "stimulus past bit 31"});
+      cases.push_back('{slice_word(0, 8, 8, 28, 0, SCAN_COMPARE), chain_word(9, 8, 1),
+                      capture_word(9, 1, 1, 0), 0, 1, "mask past bit 31"});
+      cases.push_back('{slice_word(0, 1, 0, 0, 0, SCAN_LOAD), chain_word(1, 65, 65),
+                      capture_word(0, 1, 1, 0), 0, 1, "65 chains"});
+      cases.push_back('{slice_word(0, 2, 0, 0, 0, SCAN_LOAD), chain_word(1, 64, 65),
+                      capture_word(0, 1, 1, 0), 0, 1, "div 65"});
+      cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 9, 3),
+                      capture_word(0, 1, 1, 0), 1, 0, "div times width equals chains"});
+      cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 10, 3),
+                      capture_word(0, 1, 1, 0), 0, 1, "one chain too many"});
+      cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(0, 9, 3),
+                      capture_word(0, 1, 1, 0), 0, 1, "chain length 0"});
+      cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 0, 3),
+                      capture_word(0, 1, 1, 0), 0, 1, "no chains"});
+      cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 9, 3),
+                      capture_word(0, 5, 1, 0), 0, 1, "five pulses"});
+      cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 9, 3),
+                      capture_word(0, 0, 1, 0), 0, 1, "no pulse"});
+      cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 9, 3),
+                      capture_word(0, 1, 0, 0), 0, 1, "pulse spacing 0"});
+      cases.push_back('{slice_word(7, 0, 3, 3, 3, SCAN_OFF), chain_word(0, 0, 0),
+                      capture_word(0, 0, 0, 0), 0, 0, "mode off ignores the fields"});
+      cases.push_back('{slice_word(0, 0, 0, 0, 0, SCAN_OFF) | 32'h0400_0000, '0, '0, 0, 1,
+                      "reserved bit of the slice word"});
+      cases.push_back('{slice_word(0, 3, 0, 0, 0, SCAN_LOAD), chain_word(1, 9, 3) | 32'h4000_0000,
+                      capture_word(0, 1, 1, 0), 0, 1, "reserved bit of the chain word"});
+
+      foreach (cases[i]) begin
+        void'(send_cfg(
+            DEST_UNICAST, 0, cases[i].slice, cases[i].chain, cases[i].capture, 1'b1, 20
+        ));
+        header = send_page_request(0, 0, 1'b0, 1'b1, 20);
+        drain();
+        frame = take_frame(header);
+        expect_node_page(frame, status_of(0, cases[i].valid, cases[i].error, 1'b0), cases[i].slice,
+                         cases[i].chain, cases[i].capture, cases[i].what);
+      end
+    endtask
+
+    // settle bits 7:4 and spacing bits 15:14 stay clear, so every capture ends inside the capture gap
+    function int unsigned flip_bit();
+      int unsigned position;
+      do position = $urandom_range(0, 31); while (position inside {[4 : 7], 14, 15});
+      return position;
+    endfunction
+
+    // random configurations keep their fields in bits 23:0 and return fields in 31:24, so no node
+    // reads a field that another node returns into
+    function void random_cfg(output logic [WordWidth-1:0] words[3]);
+      int unsigned width = $urandom_range(1, 8);
+      int unsigned mode = $urandom_range(1, 3);
+      int unsigned chains = $urandom_range(1, width * 8 > 64 ? 64 : width * 8);
+      int unsigned div = (chains + width - 1) / width + $urandom_range(0, 2);
+      int unsigned blocks[3] = '{0, 8, 16};
+      int unsigned offsets[3];
+      int unsigned pick;
+      blocks.shuffle();
+      foreach (offsets[i]) offsets[i] = blocks[i] + $urandom_range(0, 8 - width);
+      pick = $urandom_range(0, 99);
+      if (pick < 10) mode = 0;
+      words[0] = slice_word(offsets[0], width, offsets[1], offsets[2],
+                            24 + $urandom_range(0, 8 - width), mode);
+      words[1] = chain_word($urandom_range(1, 24), chains, div);
+      words[2] = capture_word(
+          $urandom_range(
+              0, 15
+          ),
+          $urandom_range(
+              1, 4
+          ),
+          $urandom_range(
+              1, 7
+          ),
+          16'($urandom() & $urandom())
+      );
+
+      // refused variants
+      if (pick >= 80 && pick < 88)
+        words[0] = slice_word(
+            offsets[0],
+            width,
+            offsets[1],
+            offsets[0] + $urandom_range(
+                0, width - 1
+            ),
+            0,
+            SCAN_COMPARE
+        );
+      else if (pick >= 88 && pick < 94) words[$urandom_range(0, 2)] ^= 32'(1) << flip_bit();
+      else if (pick >= 94) words[0][31:26] = 6'($urandom_range(1, 63));
+    endfunction
+
+    function int unsigned random_dest();
+      return $urandom_range(0, 9) == 0 ? AbsentId : NodeIds[$urandom_range(0, NodeTotal-1)];
+    endfunction
+
+    function word_queue_t mbist_payload();
+      word_queue_t payload;
+      int unsigned elements = $urandom_range(1, 8);
+      int unsigned fault = $urandom_range(0, 11);
+      logic [WordWidth-1:0] element;
+      payload.push_back($urandom());
+      payload.push_back({
+                        16'(0),
+                        4'(elements),
+                        3'($urandom_range(0, 2)),
+                        1'($urandom()),
+                        4'($urandom_range(1, 15)),
+                        1'b0,
+                        3'($urandom_range(1, 4))
+                        });
+      for (int unsigned i = 0; i < MarchElements; i++) begin
+        element = '0;
+        element[1:0] = 2'($urandom_range(0, 2));
+        element[3:2] = 2'($urandom());
+        for (int unsigned op = 0; op < 4; op++) element[4+3*op+:3] = 3'($urandom_range(0, 3));
+        payload.push_back(element);
+      end
+      case (fault)
+        0: payload[1][2:0] = $urandom_range(0, 1) ? 3'd0 : 3'($urandom_range(5, 7));
+        1: payload[1][7:4] = '0;
+        2: payload[1][3] = 1'b1;
+        3: payload[1][11:9] = 3'($urandom_range(3, 7));
+        4: payload[1][31:16] = 16'($urandom_range(1, 65535));
+        5: payload[2+$urandom_range(0, elements-1)][1:0] = 2'd3;
+        6: payload[2][6:4] = 3'($urandom_range(4, 7));
+        7: payload[1][15:12] = $urandom_range(0, 1) ? 4'd0 : 4'($urandom_range(9, 15));
+        8: payload[2+$urandom_range(0, 7)][31:16] = 16'($urandom_range(1, 65535));
+        default: ;
+      endcase
+      return payload;
+    endfunction
+
+    // one pattern of one to three segments, shaped for the configuration meant for the reference node
+    function void random_pattern(input enf_dest_mode_e mode, input int unsigned dest,
+                                 input int unsigned reference);
+      int unsigned length;
+      int unsigned div;
+      int unsigned lag;
+      int unsigned total;
+      int unsigned segments;
+      int unsigned start;
+      int unsigned count;
+      int unsigned pick;
+      logic [PatternIdWidth-1:0] load;
+      logic [PatternIdWidth-1:0] unload;
+      bit load_valid;
+      bit unload_valid;
+      bit first;
+      bit last;
+      bit trailer_ok;
+      word_queue_t payload;
+      longint edges[$];
+
+      if (intent[reference][0][25:24] != 0 && cfg_legal(
+              intent[reference][0], intent[reference][1], intent[reference][2]
+          )) begin
+        length = intent[reference][1][15:0];
+        div = intent[reference][1][29:23];
+      end else begin
+        length = $urandom_range(1, 24);
+        div = $urandom_range(1, 8);
+      end
+      lag = (8 + div - 1) / div;
+      total = length + (intent[reference][0][25:24] == SCAN_RETURN ? lag : $urandom_range(0, 2));
+      segments = total > 3 ? $urandom_range(1, 3) : 1;
+      load = 12'(pattern_counter);
+      pattern_counter++;
+      unload = $urandom_range(0, 7) == 0 ? 12'($urandom()) : intent_loaded[reference];
+      load_valid = $urandom_range(0, 9) != 0;
+      unload_valid = $urandom_range(0, 4) != 0;
+      pick = $urandom_range(0, 99);
+
+      start = 0;
+      for (int unsigned segment = 0; segment < segments; segment++) begin
+        count = segment == segments - 1 ? total - start :
+            $urandom_range(1, total - start - (segments - segment - 1));
+        first = segment == 0;
+        last = segment == segments - 1;
+        trailer_ok = $urandom_range(0, 19) != 0;
+        payload = random_payload(2 + count * div);
+        payload[0] = {4'd0, unload_valid, load_valid, last, first, unload, load};
+        payload[1] = {16'($urandom()) & 16'h0, 16'(start)};
+
+        // sequence faults
+        if (pick < 4 && first) payload[1][15:0] = 16'($urandom_range(1, 5));
+        if (pick >= 4 && pick < 8 && !first) payload[1][15:0] = 16'(start + 1);
+        if (pick >= 8 && pick < 11 && last && !first) break;
+        if (pick >= 11 && pick < 14 && first && segments > 1) begin
+          start += count;
+          continue;
+        end
+        if (pick >= 14 && pick < 16 && last) payload = random_payload(2 + (count - 1) * div);
+        if (pick >= 14 && pick < 16 && last) begin
+          payload[0] = {4'd0, unload_valid, load_valid, last, first, unload, load};
+          payload[1] = 32'(start);
+        end
+
+        queue_packet(make_header(OP_STREAM, mode, dest, $urandom_range(0, 1) == 1, payload.size()),
+                     payload, trailer_ok, $urandom_range(0, 20), edges);
+
+        // a memory test between two segments meets a pattern in progress
+        if (!last && $urandom_range(0, 5) == 0) begin
+          queue_packet(make_header(OP_MBIST, mode, dest, 1'b0, MbistLength), mbist_payload(), 1'b1,
+                       0, edges);
+        end
+        start += count;
+      end
+      if ($urandom_range(0, 9) < 6) begin
+        queue_packet(make_header(OP_CAPTURE, mode, dest, 1'b0, CaptureLength), random_payload(0),
+                     $urandom_range(0, 19) != 0, 0, edges);
+      end
+      if (load_valid) begin
+        for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+          if (mode == DEST_BROADCAST || (mode == DEST_UNICAST && NodeIds[slot] == dest) ||
+              (mode == DEST_GROUP && intent[slot][2][16+dest])) begin
+            intent_loaded[slot] = load;
+          end
+        end
+      end
+    endfunction
+
+    function void random_packet();
+      int unsigned choice = $urandom_range(0, 99);
+      int unsigned idle_percent = $urandom_range(0, 30);
+      bit trailer_ok = $urandom_range(0, 11) != 0;
+      enf_dest_mode_e mode = enf_dest_mode_e'($urandom_range(0, 9) < 6 ? 0 : $urandom_range(1, 2));
+      int unsigned dest = mode == DEST_UNICAST ? random_dest() : mode == DEST_GROUP ? $urandom_range(
+          0, 15
+      ) : 0;
+      int unsigned reference;
+      logic [WordWidth-1:0] cfg[3];
+      longint edges[$];
+      word_queue_t payload;
+
+      // patterns often follow the last pattern's target, so that held patterns get unloaded
+      if (choice >= 14 && choice < 40 && $urandom_range(0, 1) == 1) begin
+        mode = last_pattern_mode;
+        dest = last_pattern_dest;
+      end
+      last_pattern_mode = mode;
+      last_pattern_dest = dest;
+
+      reference = mode == DEST_UNICAST && slot_of(dest) < NodeTotal ? slot_of(dest) :
+          $urandom_range(0, NodeTotal - 1);
+      if (choice < 14) begin
+        random_cfg(cfg);
+        void'(send_cfg(mode, dest, cfg[0], cfg[1], cfg[2], trailer_ok, idle_percent));
+      end else if (choice < 40) begin
+        random_pattern(mode, dest, reference);
+      end else if (choice < 46) begin
+        queue_packet(make_header(OP_CAPTURE, mode, dest, $urandom_range(0, 1) == 1, CaptureLength),
+                     random_payload(0), trailer_ok, idle_percent, edges);
+      end else if (choice < 62) begin
+        void'(send_page_request(
+            random_dest(),
+            $urandom_range(
+                0, 15
+            ),
+            $urandom_range(
+                0, 3
+            ) == 0,
+            trailer_ok,
+            idle_percent
+        ));
+      end else if (choice < 72) begin
+        payload = status_payload(0, 1'b0, SummaryLength);
+        queue_packet(make_header(
+                     OP_STATUS,
+                     mode == DEST_UNICAST ? DEST_BROADCAST : mode,
+                     mode == DEST_GROUP ? dest : 0,
+                     1'b1,
+                     SummaryLength
+                     ), payload, trailer_ok, idle_percent, edges);
+      end else if (choice < 75) begin
+        queue_packet(make_header(OP_STATUS, DEST_CONTROLLER, 0, 1'b1, StatusPageLength),
+                     status_payload(0, 1'b1, StatusPageLength), trailer_ok, idle_percent, edges);
+      end else if (choice < 84) begin
+        queue_packet(make_header(OP_MBIST, mode, dest, $urandom_range(0, 1) == 1, MbistLength),
+                     mbist_payload(), trailer_ok, idle_percent, edges);
+      end else if (choice < 95) begin
+        payload.push_back(random_action());
+        queue_packet(make_header(OP_REPAIR, mode, dest, $urandom_range(0, 1) == 1, RepairLength),
+                     payload, trailer_ok, idle_percent, edges);
+      end else begin
+        queue_packet(make_header(OP_CTRL, DEST_CONTROLLER, 0, 1'b0, CtrlLength), random_payload(
+                     CtrlLength), trailer_ok, idle_percent, edges);
+      end
+      if ($urandom_range(0, 3) == 0) queue_idle($urandom_range(1, 6));
+    endfunction
+
+    task random_traffic(input int unsigned packets, input int unsigned resets);
+      int unsigned sent;
+      int unsigned reset_points[$];
+
+      repeat (resets) reset_points.push_back($urandom_range(1, packets - 1));
+      defer_headers = 1'b1;
+      ctrl_traffic = 1'b1;
+      sent = 0;
+      while (sent < packets) begin
+        if (drive_queue.size() < 4) begin
+          random_packet();
+          sent++;
+          foreach (reset_points[i]) begin
+            if (reset_points[i] == sent) begin
+              schedule(edge_count + 2 + $urandom_range(0, 20), EVENT_RESET, 0, 1'b0);
+              schedule(edge_count + 26 + $urandom_range(0, 3), EVENT_RESET, 0, 1'b1);
+              capture_queue_edge = -1000;
+              stream_queue_edge  = -100;
+              foreach (intent[slot]) intent[slot] = '{default: '0};
+            end
+          end
+        end
+
+        // power and enable changes, power-on only away from headers in flight
+        for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+          // partition registers leave reset at a time that is not specified, so no write is near
+          if (!node_power_on[slot] && $urandom_range(
+                  0, 59
+              ) == 0 && edge_count + 2 > last_header_edge + 5 &&
+                  edge_count > last_effect_edge + 6) begin
+            schedule(edge_count + 2, EVENT_POWER, slot, 1'b1);
+          end else if (node_power_on[slot] && $urandom_range(
+                  0, 899
+              ) == 0 && edge_count > last_effect_edge + 6) begin
+            schedule(edge_count + 2, EVENT_POWER, slot, 1'b0);
+          end
+          if (!regs_node_enable[slot] && $urandom_range(0, 39) == 0) begin
+            schedule(edge_count + 2, EVENT_ENABLE, slot, 1'b1);
+          end else if (regs_node_enable[slot] && $urandom_range(0, 699) == 0 && !mbist_near()) begin
+            schedule(edge_count + 2, EVENT_ENABLE, slot, 1'b0);
+          end
+        end
+        tick();
+      end
+
+      // everything back on once the ring is quiet
+      ctrl_traffic = 1'b0;
+      drain();
+      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+        if (!node_power_on[slot]) schedule(edge_count + 2, EVENT_POWER, slot, 1'b1);
+        schedule(edge_count + 2, EVENT_ENABLE, slot, 1'b1);
+      end
+      run(12);
+      defer_headers = 1'b0;
+    endtask
+  endclass
 
   initial begin
     int unsigned packets;
     int unsigned trace_node;
     bit models_trace;
     logic [WordWidth-1:0] case_headers[3];
+    node_bench bench;
 
     if (!$value$plusargs("packets=%d", packets)) packets = 3000;
     if ($value$plusargs("trace_node=%d", trace_node)) models_trace = 1'b1;
@@ -1810,43 +1915,48 @@ module tb_node;
     stream_open = 1'b0;
     ctrl_traffic = 1'b0;
     tail = new();
-    run(3);
-    schedule(edge_count + 2, EVENT_RESET, 0, 1'b1);
-    run(FirstWordEdge + 2);
+    bench = new();
+    bench.run(3);
+    bench.schedule(edge_count + 2, EVENT_RESET, 0, 1'b1);
+    bench.run(FirstWordEdge + 2);
 
-    directed_basic();
-    directed_groups();
-    directed_refusals();
-    directed_back_to_back();
-    directed_legality();
-    directed_power();
-    directed_enable();
-    directed_return();
-    directed_session();
+    bench.directed_basic();
+    bench.directed_groups();
+    bench.directed_refusals();
+    bench.directed_back_to_back();
+    bench.directed_legality();
+    bench.directed_power();
+    bench.directed_enable();
+    bench.directed_return();
+    bench.directed_session();
     if ($test$plusargs("node_cases")) begin
-      queue_cases(case_headers);
-      drain();
-      check_cases(case_headers);
+      bench.queue_cases(case_headers);
+      bench.drain();
+      bench.check_cases(case_headers);
     end
-    if ($test$plusargs("broadcast_error")) directed_broadcast_error();
-    reset_mid_traffic();
-    random_traffic(packets, 6);
+    if ($test$plusargs("broadcast_error")) bench.directed_broadcast_error();
+    bench.reset_mid_traffic();
+    bench.random_traffic(packets, 6);
 
     $display("compared %0d words, %0d literal checks, %0d commits (%0d refused, %0d staged)",
              compared_words, literal_checks, cfg_commits, cfg_refusals, stage_commits);
     $display("fills: %0d summary, %0d unavailable, %0d masked words", status_fills,
              unavailable_fills, masked_words);
     $display("page fills: %p", page_fills);
-    $display("scan: %0d patterns committed, %0d failed, %0d observed, %0d fail entries, %0d captures, %0d return words, %0d shifts and %0d capture pulses at the chains",
-             patterns_committed, patterns_failed, patterns_observed, fail_entries, captures,
-             return_words, env_shifts, env_captures);
-    $display("commands: %0d MBIST accepted, %0d refused, %0d actions accepted, %0d refused, %0d scan packets ignored in a session",
-             mbist_accepts, mbist_refusals, actions_accepted, actions_refused, ignored_packets);
-    $display("control ring: %0d reads, %0d writes, %0d broadcasts, %0d merges, %0d errors, %0d unanswered, %0d first accesses",
-             ctrl_reads, ctrl_writes, ctrl_broadcasts, ctrl_merges, ctrl_errors, ctrl_unanswered,
-             ctrl_first_accesses);
-    $display("%0d power drops, %0d loss clears, %0d deferred headers, %0d resets, %0d interrupt checks",
-             power_drops, lost_clears, deferred_headers, reset_count, irq_checks);
+    $display(
+        "scan: %0d patterns committed, %0d failed, %0d observed, %0d fail entries, %0d captures, %0d return words, %0d shifts and %0d capture pulses at the chains",
+        patterns_committed, patterns_failed, patterns_observed, fail_entries, captures,
+        return_words, env_shifts, env_captures);
+    $display(
+        "commands: %0d MBIST accepted, %0d refused, %0d actions accepted, %0d refused, %0d scan packets ignored in a session",
+        mbist_accepts, mbist_refusals, actions_accepted, actions_refused, ignored_packets);
+    $display(
+        "control ring: %0d reads, %0d writes, %0d broadcasts, %0d merges, %0d errors, %0d unanswered, %0d first accesses",
+        ctrl_reads, ctrl_writes, ctrl_broadcasts, ctrl_merges, ctrl_errors, ctrl_unanswered,
+        ctrl_first_accesses);
+    $display(
+        "%0d power drops, %0d loss clears, %0d deferred headers, %0d resets, %0d interrupt checks",
+        power_drops, lost_clears, deferred_headers, reset_count, irq_checks);
 
     if (cfg_commits < 40 || cfg_refusals < 5 || status_fills < 100 || unavailable_fills < 50 ||
         power_drops < 8 || lost_clears < 3 || reset_count < 4 || literal_checks < 150 ||
@@ -1857,7 +1967,8 @@ module tb_node;
       fail("scenario counts below their minimum");
     end
     for (int unsigned page = 0; page < PageWords; page++) begin
-      if (page_fills[page] < 3) fail($sformatf("page %0d filled only %0d times", page, page_fills[page]));
+      if (page_fills[page] < 3)
+        fail($sformatf("page %0d filled only %0d times", page, page_fills[page]));
     end
     if (unspecified_hits != 0) fail("test stepped into the power-on window");
 
