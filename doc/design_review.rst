@@ -47,8 +47,11 @@ First review
      - high
      - The ring word carries its source port, and the egress routes and
        returns credits by source.
-     - ``top_source_routing``, ``top_axis_route`` and
-       ``top_ports_ownership``
+     - ``top_source_routing`` (packets from all three ports),
+       ``top_axis_route``, ``top_ports_ownership`` and
+       ``top_ports_handover`` (owners change at a release time of one cycle
+       with replies of the last owner on the ring, and test-port replies pass
+       while the AXI4-Stream sink holds 95 words)
    * - R4
      - A 64-word credit loop was shorter than the round trip of about 70
        cycles, which capped AXI4-Stream throughput near 93 %. A TREADY held
@@ -57,8 +60,9 @@ First review
      - medium
      - A 96-word FIFO with 96 credits. Only cycles in which the source offers
        nothing count toward the release time and the stall limit.
-     - ``top_axis_backpressure``, ``axis_random`` and
-       ``top_axis_throughput``
+     - ``top_axis_backpressure``, ``axis_random``,
+       ``top_axis_throughput`` and ``top_ports_handover`` (every credit
+       returns after a stall of 3,000 cycles)
    * - R5
      - A second MBIST session overwrote the new slots of the first, and a
        retest after soft repair found nothing new, so a burn wrote nothing and
@@ -88,8 +92,11 @@ First review
        and the loader skips a block without its done bit. A header that a
        reset cut short fails its complement check and is walked over as one
        word.
-     - ``top_fuse_stuck``, ``top_fuse_burn``, ``fuse_random`` and
-       ``fuse_long``, which also cut burns with a core reset at every step
+     - ``top_fuse_stuck``, ``top_fuse_header_stuck`` (a stuck bit in the
+       header word), ``top_fuse_burn``, ``top_fuse_cut`` and
+       ``top_fuse_cut_blow`` (core resets in mid-burn, with cut pulses that
+       blow or not), ``fuse_random`` and ``fuse_long``, which also cut burns
+       with a core reset at every step
    * - R8
      - With four lanes requested and a cap of two, the node at the pointer was
        never granted and strict round robin hung every node. A node disabled
@@ -160,7 +167,8 @@ is closed by a rule of Enif-PSN interface specification.
      - ``top_fuse_queue`` and ``fuse_random`` for the queue and the wait of
        eight cycles after the last grant, ``sched_random`` and ``sched_long``
        for the held grants, ``top_fuse_session`` for commands that meet a
-       session at the top.
+       session at the top, ``top_fuse_first`` for commands that arrive in the
+       first cycles after a core reset and wait for the load after reset.
    * - 3
      - A STATUS frame right behind the last STREAM packet passes the node
        before the verdict of the last shifts and the last log entries, and
@@ -179,7 +187,10 @@ is closed by a rule of Enif-PSN interface specification.
      - After a burn verifies, each burned slot is merged into its repair
        register with its address and fused bit set, and only then removed
        from the result store (section Analyze and burn).
-     - ``top_fuse_retest``, ``top_fuse_burn`` and ``fuse_random``
+     - ``top_fuse_retest``, ``top_fuse_flow`` (two insertions on every node,
+       each burned, booted and tested again without a fail, the second block
+       checked against the slots fused before it), ``top_fuse_burn`` and
+       ``fuse_random``
    * - 5
      - The unrepairable flag sat with the BIRA results in the partition and
        was lost over a power cycle, so a later burn wrote a partial repair
@@ -192,7 +203,8 @@ is closed by a rule of Enif-PSN interface specification.
        over a power cycle, the burn and boot that leave it out, and a flag
        that only REPAIR action 2 (packet or ``ACTION``) and a core reset
        clear, ``top_mbist_power`` for the flag over a power cycle in
-       mid-session, and ``fuse_random``
+       mid-session, ``top_fuse_power`` for a burn after the flagged
+       memory's partition was power-cycled, and ``fuse_random``
    * - 6
      - A tile power-cycles during a scan run. Its results and configuration
        are gone, and its status afterwards looks clean.

@@ -37,7 +37,10 @@ writes that one copy in the order of section Repair registers: REPAIR action
 2, the clear of the fused slots, the fuse merge and soft repair. The fuse model
 (``enf_fuse_model.svh``) codes blocks and records, walks the array as the
 loader must over block, cut, bad and end headers, and keeps the command queue
-and the fuse status. Its load, burn and soft repair write the memory model's
+and the fuse status. A record that runs past its block stops the merges as a
+bad parity does. The tests tell the fuse model which partitions they power
+off, and its analyze skips those nodes and its soft repair counts them as
+errors. Its load, burn and soft repair write the memory model's
 repair state, and a burn merges each record before it removes the record's
 slots from the result store. A repair command from a CTRL packet enters the
 queue of four, and an arriving command that finds four waiting is counted as
@@ -383,16 +386,22 @@ The findings of the design review keep their tests in the review tables.
        memory unrepairable, and retests after a second soft repair.
        ``top_fuse_retest`` does the same through a burn, with the fused slot
        taken by the next test, a second burn and a run-time load.
+       ``top_fuse_flow`` burns a second insertion on every node and checks
+       that it reuses no fused slot.
      - in make test
    * - Corner case: unrepairable memory, nothing partial burned
      - ``top_mbist_repair`` keeps no pending slot for a memory beyond its
        spares and leaves it out of soft repair. ``fuse_random`` burns node
        states with flagged memories and checks the array against its model.
+       ``top_fuse_power`` burns with a flagged memory whose partition was
+       power-cycled and with another partition off.
      - in make test
    * - Corner case: TAP and AXI4-Stream request in one cycle
      - ``top_ports_ownership``. Both wait for the release of the ring by the
        test port, the TAP packet reaches node 0 first, and the AXI4-Stream
-       header follows after the release time.
+       header follows after the release time. In ``top_ports_lock`` both wait
+       behind a lock to no port, so both request in the cycle in which the
+       lock is cleared, and the TAP header must reach node 0 first.
      - in make test
    * - Target 1: ingress to node k in k+3 cycles, status within 70 cycles
      - ``top_latency``. Node k is reached in exactly k+3 cycles for every k,
@@ -415,21 +424,45 @@ The findings of the design review keep their tests in the review tables.
        and the AXI4-Stream framing errors, and ``top_tap_trst`` the TAP abort.
      - in make test
    * - Bypass by power and by enable, unavailable words in STATUS frames
-     - ``top_bypass``.
+     - ``top_bypass``. ``top_ports_power`` powers a partition off inside an
+       AXI4-Stream packet and on inside a TAP packet, and sends a header that
+       reaches a node at edge e+1 and one at edge e+5 of its power-on, which
+       must find it unavailable and available.
      - in make test
    * - Core reset under traffic, and an access in the first cycle after it
      - ``top_reset_traffic``, ``top_ports_reset`` with traffic on every port
-       and an access on each in its first cycle, and ``top_fuse_reset`` in
-       the middle of the fuse load with an APB read in the first cycle.
+       and an access on each in its first cycle, ``top_fuse_reset`` in the
+       middle of the fuse load with an APB read in the first cycle, and
+       ``top_fuse_first`` in the middle of burns and of a run-time load with a
+       command in the first APB cycle and at the first test-port edge.
+       ``top_ports_core_reset_tap`` holds the core in reset while the TAP host
+       reads ``TAPSTATUS`` and shifts a PACKET word, which must find no room,
+       be ignored and leave the word-dropped bit clear, checks that
+       ``axis_in_tready``, ``tp_out`` and ``irq`` stay zero in reset, and
+       sends a TAP packet after it.
      - in make test
    * - TCK reset under traffic, and a TAP access right after it
      - ``top_reset_traffic`` asserts ``trst_n`` under test-port traffic, and
        ``top_tap_trst`` in the middle of a TAP packet, followed at once by a
-       TAP packet. ``tap_random`` does the same at the unit.
+       TAP packet. ``top_ports_trst`` asserts ``trst_n`` while AXI4-Stream
+       owns the ring, whose packet must return whole, and while five TAP
+       words wait behind the test port, which must never reach the ring. It
+       then drives ``tms`` from the first ``tck`` edge after ``trst_n`` in two
+       sequences, so that an IR scan right behind them works only if exactly
+       the first two edges are held in Test-Logic-Reset, and sends a TAP
+       packet at once. ``tap_random`` does the same at the unit.
      - in make test
    * - Ownership change with return packets of the old owner on the ring
-     - ``top_source_routing``, and ``top_ports_ownership``, where the test
-       port takes over from the TAP bridge and from the AXI4-Stream port.
+     - ``top_source_routing`` (packets with and without the return flag
+       from all three ports), ``top_ports_ownership``, where the test port
+       takes over from the TAP bridge and from the AXI4-Stream port, and
+       ``top_ports_handover``. There the release time is 1 and then 0, the
+       test port takes the ring while an AXI4-Stream reply is still on it and
+       AXI4-Stream takes it while a test-port reply is, ten test-port replies
+       pass the egress while the AXI4-Stream sink holds 95 words, and
+       AXI4-Stream runs at full credit after the stall. Last, the stall limit
+       closes an AXI4-Stream packet, whose rest must be discarded through the
+       word with ``axis_in_tlast``.
      - in make test
    * - Random mixed traffic
      - ``top_random_seed1`` on the default build, ``top_random_seed2`` and
@@ -468,9 +501,29 @@ The findings of the design review keep their tests in the review tables.
        ``top_fuse_runtime``, ``top_fuse_queue``, ``top_fuse_reset`` and
        ``top_fuse_burn``. ``top_fuse_stuck`` burns with a bit that will not
        blow, in a record word and in the done bit, and loads past the failed
-       blocks at run time and after a core reset. ``top_fuse_soft`` checks
+       blocks at run time and after a core reset. ``top_fuse_header_stuck``
+       does the same with a bit of the header word, which leaves a cut header
+       of one word, and burns and boots behind it. ``top_fuse_soft`` checks
        ``repair load src=bira`` on every memory, with an unrepairable memory
-       left out.
+       left out. ``top_fuse_images`` boots over a preloaded cut header, a
+       block without its done bit and a record that runs past its block, then
+       loads at run time an empty block, a block that ends at word 255, a
+       header that runs past the array, a header with a reserved bit and the
+       good header again.
+     - in make test
+   * - Memory test, burn and boot
+     - ``top_fuse_flow`` runs two insertions on every node. Each runs March
+       C-, an analyze and a burn, a core reset and the boot load, and March
+       C- again, which must find no fail. Every slot of the second block must
+       be one that was not fused before it, and a memory that gains a second
+       row takes row slot 1 beside the fused slot 0. After each boot the
+       testbench decodes the array itself and compares every burned slot with
+       ``mem_repair``. ``top_fuse_power`` runs an analyze, ``repair load
+       src=bira`` and a burn with one partition off, which must skip that
+       node and set ``node_error``, and a run-time load, which must not. A
+       memory flagged unrepairable has its partition power-cycled first and
+       is never burned. The node is then powered again, tested and burned,
+       and after a core reset only the flagged memory fails.
      - in make test
    * - Repair commands against MBIST sessions
      - ``top_fuse_session`` queues four commands behind a session that holds
@@ -487,7 +540,13 @@ The findings of the design review keep their tests in the review tables.
        point drawn from the whole burn, each after a pulse count and a delay
        drawn from the seed. After each it checks the array, the fuse status
        and the repair registers, then runs a memory test, a run-time load, an
-       analyze and a burn behind the cut block.
+       analyze and a burn behind the cut block. ``top_fuse_cut_blow`` runs it
+       on another seed with an eFuse model in which a pulse cut by the reset
+       blows its bit or not at random. ``top_fuse_first`` cuts three burns and
+       a run-time load, and writes an analyze to ``COMMAND`` in the first APB
+       cycle after each reset and sends a CTRL command that the test port
+       samples at edge 7. Both must wait for the load after reset, so the
+       analyze reports the free words behind the block that the reset cut.
      - in make test
    * - Registers
      - ``top_regs`` (block registers, unlisted addresses, interrupts, the
@@ -501,15 +560,33 @@ The findings of the design review keep their tests in the review tables.
        ``stream_error`` clear under a refused configuration and set it under
        a compare configuration in force. ``top_regs_irq_empty`` adds a
        CAPTURE in the cycle after an MBIST packet that tests no memory, under
-       a compare configuration.
+       a compare configuration. ``top_regs_window`` checks that a read, a
+       write and an unmapped read of every node each take ``NODE_COUNT`` + 3
+       wait states, reads pages 1
+       to 15 of every node through ``NODE_PAGE`` after a fuse load (pages 8
+       to 11 against the fuse model), reads the write-only node registers as
+       zero, writes the read-only ones, and writes the always-on and
+       partition registers of a powered-off node. ``noaxis_regs`` runs
+       ``top_regs`` on the build without AXI4-Stream.
      - in make test
    * - TAP bridge and AXI4-Stream port
-     - ``top_tap_route`` (TAP at 50 MHz and at a slow unrelated TCK to every
-       destination), ``top_tap_drop`` (FIFO full while the test port owns the
-       ring), ``top_axis_route``, ``top_axis_backpressure`` (a sink that
-       stalls longer than the egress FIFO covers), ``top_axis_throughput``
-       and ``noaxis_ports`` (the build without the port).
+     - ``top_tap_route`` (TAP at 50 MHz to every destination, and at TCK
+       periods of 73.31 ns and 31.77 ns, unrelated to the core clock, to
+       every destination mode between them), ``top_tap_drop`` (FIFO full
+       while the test port owns the ring), ``top_axis_route``,
+       ``top_axis_backpressure`` (a sink that stalls longer than the egress
+       FIFO covers), ``top_axis_throughput``, ``top_ports_lock`` (the
+       ownership lock to each port and to none, and a lock moved away from
+       an owner in mid-packet) and ``noaxis_ports`` (the build without the
+       port, whose AXI4-Stream outputs must stay zero while TAP packets go to
+       every destination).
      - in make test
+   * - Register header
+     - ``dv/enf_regs_check.py`` reads the register tables of Enif-PSN
+       interface specification and compares the addresses, field positions
+       and widths, reset values and codes of ``include/enf_regs.h`` with them
+       (263 values).
+     - in make lint
    * - Unit testbenches
      - ``enf_sync``, ``enf_reset_sync``, ``enf_ram_1r1w``, ``enf_fifo_sync``,
        ingress, node, egress and scan host, each with a random and a long run.

@@ -167,7 +167,25 @@ class enf_fuse_walk;
           if (mask == '0) break;
           for (int unsigned i = 0; i < FuseMemNumWidth; i++) memory[i] = stream[position+i];
           position += FuseMemNumWidth;
-          if (stream.size() < start + enf_fuse_codec::record_bits(mask)) break;
+
+          // a record that runs past its block counts as one with bad parity, and the slots whose
+          // bits did arrive may already have gone out
+          if (stream.size() < start + enf_fuse_codec::record_bits(mask)) begin
+            for (int unsigned slot = 0; slot < RepairSlots; slot++) begin
+              enf_fuse_merge_t merge;
+              if (!mask[slot]) continue;
+              if (stream.size() < position + enf_fuse_codec::slot_width(slot)) break;
+              merge.node = memory[10:5];
+              merge.memory = memory[4:0];
+              merge.slot = slot;
+              merge.address = '0;
+              position += enf_fuse_codec::slot_width(slot);
+              if (merge.node < node_count) doubtful.push_back(merge);
+            end
+            load_error = 1'b1;
+            merging = 1'b0;
+            break;
+          end
           for (int unsigned slot = 0; slot < RepairSlots; slot++) begin
             if (mask[slot]) begin
               enf_fuse_merge_t merge;
@@ -431,11 +449,13 @@ class enf_fuse_model;
     bit failed = 1'b0;
     run_analyze(records);
     last_burned.delete();
+
+    // refused while header_error is set, even with nothing to burn, so burn_done stays clear
+    if (header_error) return;
     if (records.size() == 0) begin
       burn_done = 1'b1;
       return;
     end
-    if (header_error) return;
     enf_fuse_codec::encode_block(records, 1'b0, block);
     if (base + block.size() > FuseWords) begin
       no_space = 1'b1;
@@ -489,7 +509,11 @@ class enf_fuse_model;
     if (model == null) return;
     foreach (model.worlds[w]) begin
       for (int unsigned k = 0; k < node_count; k++) begin
-        if (!powered[k]) continue;
+        // a node that is off answers the ACTION write with the error bit
+        if (!powered[k]) begin
+          node_error = 1'b1;
+          continue;
+        end
         // whether a refused action answers the broadcast with an error is left open
         if (!model.worlds[w].mem[k].soft_repair_request()) node_error_unsure = 1'b1;
       end

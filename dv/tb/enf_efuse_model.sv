@@ -26,15 +26,34 @@ module enf_efuse_model
   bit                           verify_pending;
   logic     [FuseAddrWidth-1:0] verify_addr;
 
+  // with +fuse_cut_blow a pulse cut by a reset blows its bit or not, drawn from a generator of
+  // its own so that the read latencies stay the same
+  bit                           cut_blow;
+  logic     [             31:0] cut_state;
+
+  initial begin
+    cut_blow  = $test$plusargs("fuse_cut_blow");
+    cut_state = 32'h1F2E_3D4C;
+  end
+
   // The macro itself has no reset, but the controller forgets its read when the core resets, so
-  // a pending answer is dropped and a pulse cut short by the reset blows nothing.
+  // a pending answer is dropped and, unless +fuse_cut_blow is given, a pulse cut short by the
+  // reset blows nothing.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fuse_read_valid <= 1'b0;
       fuse_read_data  <= '0;
       read_pending = 1'b0;
       verify_pending = 1'b0;
-      if (pulse_active) efuse.pulses_cut++;
+      if (pulse_active) begin
+        efuse.pulses_cut++;
+        cut_state = {cut_state[30:0], cut_state[31] ^ cut_state[21] ^ cut_state[1] ^ cut_state[0]};
+        if (cut_blow && cut_state[0] && !efuse.stuck[pulse_addr][pulse_bit]) begin
+          efuse.words[pulse_addr][pulse_bit] = 1'b1;
+          if (efuse.trace) $display("[%0d] efuse: cut pulse blew %0d.%0d", cycle_count, pulse_addr,
+                                    pulse_bit);
+        end
+      end
       pulse_active = 1'b0;
     end else begin
       fuse_read_valid <= 1'b0;

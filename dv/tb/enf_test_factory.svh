@@ -97,13 +97,18 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_regs regs = new(env);
       return regs;
     end
+    "top_regs_window": begin
+      enf_test_regs_window regs_window = new(env);
+      return regs_window;
+    end
     "top_regs_irq": begin
       enf_test_regs_irq regs_irq = new(env);
       return regs_irq;
     end
     "top_fuse_boot", "top_fuse_target4", "top_fuse_parity", "top_fuse_header", "top_fuse_runtime",
         "top_fuse_queue", "top_fuse_reset", "top_fuse_burn", "top_fuse_retest", "top_fuse_stuck",
-        "top_fuse_soft", "top_fuse_session", "top_fuse_ctrl_queue", "top_fuse_cut": begin
+        "top_fuse_soft", "top_fuse_session", "top_fuse_ctrl_queue", "top_fuse_cut", "top_fuse_flow",
+        "top_fuse_power", "top_fuse_header_stuck", "top_fuse_first", "top_fuse_images": begin
       enf_fuse_case_e kind;
       enf_test_fuse fuse_test;
       case (name)
@@ -120,13 +125,19 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
         "top_fuse_session": kind = FUSE_SESSION;
         "top_fuse_ctrl_queue": kind = FUSE_CTRL_QUEUE;
         "top_fuse_cut": kind = FUSE_CUT;
+        "top_fuse_flow": kind = FUSE_FLOW;
+        "top_fuse_power": kind = FUSE_POWER;
+        "top_fuse_header_stuck": kind = FUSE_HEADER_STUCK;
+        "top_fuse_first": kind = FUSE_FIRST;
+        "top_fuse_images": kind = FUSE_IMAGES;
         default: kind = FUSE_BOOT;
       endcase
       fuse_test = enf_fuse_test_create(env, name, kind);
       return fuse_test;
     end
     "top_tap_route", "top_tap_drop", "top_tap_trst", "top_axis_route", "top_axis_backpressure",
-        "top_ports_ownership", "top_ports_reset", "top_noaxis_ports": begin
+        "top_ports_ownership", "top_ports_reset", "top_noaxis_ports", "top_ports_handover",
+        "top_ports_lock", "top_ports_trst", "top_ports_core_reset_tap", "top_ports_power": begin
       enf_ports_case_e kind;
       enf_test_ports ports_test;
       case (name)
@@ -137,6 +148,11 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
         "top_ports_ownership": kind = PORTS_OWNERSHIP;
         "top_ports_reset": kind = PORTS_RESET;
         "top_noaxis_ports": kind = PORTS_NOAXIS;
+        "top_ports_handover": kind = PORTS_HANDOVER;
+        "top_ports_lock": kind = PORTS_LOCK;
+        "top_ports_trst": kind = PORTS_TRST;
+        "top_ports_core_reset_tap": kind = PORTS_CORE_RESET_TAP;
+        "top_ports_power": kind = PORTS_POWER;
         default: kind = PORTS_TAP_ROUTE;
       endcase
       ports_test = new(env, name, kind);

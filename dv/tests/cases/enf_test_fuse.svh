@@ -12,7 +12,12 @@ typedef enum int {
   FUSE_SOFT,
   FUSE_SESSION,
   FUSE_CTRL_QUEUE,
-  FUSE_CUT
+  FUSE_CUT,
+  FUSE_FLOW,
+  FUSE_POWER,
+  FUSE_HEADER_STUCK,
+  FUSE_FIRST,
+  FUSE_IMAGES
 } enf_fuse_case_e;
 
 class enf_test_fuse extends enf_test_ctrl;
@@ -494,4 +499,5 @@ endclass
 `include "enf_test_fuse_repair.svh"
 `include "enf_test_fuse_ctrl.svh"
 `include "enf_test_fuse_cut.svh"
+`include "enf_test_fuse_flow.svh"
 `include "enf_test_fuse_session.svh"

@@ -11,6 +11,7 @@ class enf_test_fuse_cut extends enf_test_fuse;
   localparam int unsigned PulseCycles = 3;
 
   enf_cut_phase_e phases[$] = '{CUT_ANALYZE, CUT_HEADER, CUT_RECORDS, CUT_DONE, CUT_ANY};
+  bit first_access;
 
   function new(input enf_env env, input string name, input enf_fuse_case_e kind);
     super.new(env, name, kind);
@@ -61,6 +62,7 @@ class enf_test_fuse_cut extends enf_test_fuse;
     int unsigned delay;
     int unsigned base = env.fuse.end_word;
     enf_fuse_header_e kind;
+    enf_tp_mark mark;
     string why;
     next_block(block);
     check(block.size() != 0, "the model finds nothing to burn before the reset");
@@ -83,22 +85,87 @@ class enf_test_fuse_cut extends enf_test_fuse;
           target));
     repeat (delay) @(negedge env.vif.clk);
     env.core_reset(10);
+    if (first_access) begin
+      env.driver.push_idle(6);
+      mark = send_command(CTRL_REPAIR_BURN);
+    end
     while (!env.driver.in_reset) @(negedge env.vif.clk);
+
+    // one edge more, so that a pulse cut by the reset has blown its bit or not
+    @(negedge env.vif.clk);
     check(env.fuse.take_cut_burn(efuse.words, block, why), $sformatf(
           "round %0d: array after a reset in mid-burn: %s", round, why));
     kind = enf_fuse_codec::header_kind(base, efuse.words[base]);
     note($sformatf("round %0d: header word %08h (%s) after %0d pulses", round, efuse.words[base],
                    kind.name(), efuse.pulses - pulses_before));
 
+    after_release(old_release, mark, $sformatf("round %0d", round));
+    check(!env.fuse.header_error, $sformatf("round %0d: the model finds a bad header", round));
+  endtask
+
+  function enf_tp_mark send_command(input int unsigned code);
+    return env.send(env.make_packet(OP_CTRL, DEST_CONTROLLER, 0, 1'b0, '{32'(code)}));
+  endfunction
+
+  // With first_access set, an analyze written through COMMAND in the first APB cycle after the
+  // reset and a CTRL packet taken at edge 7 queue behind the load after reset.
+  task after_release(input longint unsigned old_release, input enf_tp_mark mark,
+                     input string when);
+    enf_apb_result result;
     while (env.driver.reset_release_edge == old_release) @(negedge env.vif.clk);
-    env.driver.wait_idle();
+
+    // A transfer set up at the release edge has its access phase while the core is still in
+    // reset and completes with a wait state, so none starts before the next edge.
+    while (cycle_count < env.driver.reset_release_edge) @(negedge env.vif.clk);
     regs.reset();
     efuse.pulse_setting = 32'hF00;
     foreach (node_irq_seen[k]) node_irq_seen[k] = '0;
     command_done_irq = 1'b1;
     command_error_irq = env.fuse.load_error || env.fuse.header_error;
+    if (first_access) begin
+      env.apb.transfer(1'b1, 16'h060, 32'(CTRL_REPAIR_ANALYZE), result,
+                       env.driver.reset_release_edge + 1, 1'b1);
+      check(result.completed && !result.slverr &&
+            result.complete_edge == env.driver.reset_release_edge + 2, $sformatf(
+            "%s: COMMAND write in the first cycle completed at edge %0d (release %0d)", when,
+            result.complete_edge, env.driver.reset_release_edge));
+      env.model.ctx.fuse_open_until = 64'h7FFF_FFFF_FFFF_FFFF;
+
+      // the model takes it now, ahead of the CTRL packet that it has not reached yet
+      env.fuse.run_command(CTRL_REPAIR_ANALYZE);
+      if (command_failed()) command_error_irq = 1'b1;
+      write_reg(16'h074, 32'(PulseCycles));
+    end
+    env.driver.wait_idle();
+    if (first_access) begin
+      check(mark != null && mark.sample_edge == env.driver.reset_release_edge + 6, $sformatf(
+            "%s: CTRL header sampled at edge %0d, release at %0d", when,
+            mark == null ? 0 : mark.sample_edge, env.driver.reset_release_edge));
+      model_sync();
+      queue_events();
+    end
     wait_fuse_idle();
-    check(!env.fuse.header_error, $sformatf("round %0d: the model finds a bad header", round));
+  endtask
+
+  // a run-time load cut by a core reset after a few reads
+  task load_cut();
+    longint unsigned old_release = env.driver.reset_release_edge;
+    longint unsigned start = cycle_count;
+    int unsigned reads_before = efuse.reads;
+    enf_tp_mark mark;
+    efuse.latency_min = 12;
+    efuse.latency_max = 12;
+    env.model.ctx.fuse_open_until = 64'h7FFF_FFFF_FFFF_FFFF;
+    write_reg(16'h060, 32'(CTRL_LOAD_FUSE));
+    while (efuse.reads - reads_before < 2 && cycle_count - start < 20000) @(negedge env.vif.clk);
+    check(efuse.reads - reads_before >= 2, "the run-time load read fewer than two words");
+    repeat (random_range(0, 12)) @(negedge env.vif.clk);
+    env.core_reset(10);
+    env.driver.push_idle(6);
+    mark = send_command(CTRL_LOAD_FUSE);
+    after_release(old_release, mark, "reset in mid-load");
+    efuse.latency_min = 1;
+    efuse.latency_max = 12;
   endtask
 
   task body();

@@ -272,6 +272,7 @@ class enf_test_fuse_repair extends enf_test_fuse;
     env.driver.push_idle(30);
     while (env.driver.reset_release_edge == old_release) @(negedge env.vif.clk);
     env.driver.wait_idle();
+    while (cycle_count < env.driver.reset_release_edge) @(negedge env.vif.clk);
     regs.reset();
     efuse.pulse_setting = 32'hF00;
     foreach (node_irq_seen[k]) node_irq_seen[k] = '0;

@@ -132,6 +132,9 @@ function automatic enf_test_fuse enf_fuse_test_create(input enf_env env, input s
   enf_test_fuse_session session;
   enf_test_fuse_ctrl ctrl;
   enf_test_fuse_cut cut;
+  enf_test_fuse_flow flow;
+  enf_test_fuse_first first;
+  enf_test_fuse_images images;
   enf_test_fuse plain;
   case (kind)
     FUSE_RETEST, FUSE_STUCK, FUSE_SOFT: begin
@@ -149,6 +152,18 @@ function automatic enf_test_fuse enf_fuse_test_create(input enf_env env, input s
     FUSE_CUT: begin
       cut = new(env, name, kind);
       return cut;
+    end
+    FUSE_FLOW, FUSE_POWER, FUSE_HEADER_STUCK: begin
+      flow = new(env, name, kind);
+      return flow;
+    end
+    FUSE_FIRST: begin
+      first = new(env, name, kind);
+      return first;
+    end
+    FUSE_IMAGES: begin
+      images = new(env, name, kind);
+      return images;
     end
     default: begin
       plain = new(env, name, kind);

@@ -173,3 +173,137 @@ class enf_test_regs extends enf_test_ctrl;
     whole_state("end");
   endtask
 endclass
+
+// node window timing, write-only and read-only node registers, every page through NODE_PAGE and
+// a powered-off node's always-on and partition registers
+class enf_test_regs_window extends enf_test_ctrl;
+  function new(input enf_env env);
+    super.new("top_regs_window", env);
+  endfunction
+
+  // fused slots on every node, so that pages 8 to 11 and the REPAIR words carry data
+  function void setup_fuses();
+    enf_fuse_record_t records[$];
+    random_records(24, records, env.node_count);
+    void'(preload_block(0, records));
+  endfunction
+
+  // word i+1 of a page of a node that has run no test since the load
+  function enf_word_t page_expected(input int unsigned node, input int unsigned page,
+                                    input int unsigned word);
+    int unsigned memory = 8 * (page % 4) + word / 2;
+    if (page >= 8 && page <= 11) begin
+      return word % 2 == 0 ? env.fuse.rows_word(node, memory) : env.fuse.columns_word(node, memory);
+    end
+    if (page == 7 && word == 1) return unrepairable_word(node);
+    return '0;
+  endfunction
+
+  task window_latency();
+    env.begin_case("node window transfer time");
+    for (int unsigned node = 0; node < env.node_count; node++) begin
+      enf_apb_result result;
+      env.apb.transfer(1'b0, enf_apb_driver::node_addr(node, 0), '0, result);
+      check(result.completed && !result.slverr && result.wait_states == env.node_count + 3,
+            $sformatf("node %0d INFO read took %0d wait states, expected %0d", node,
+                      result.wait_states, env.node_count + 3));
+      env.apb.transfer(1'b1, enf_apb_driver::node_addr(node, 3), '0, result);
+      check(result.completed && !result.slverr && result.wait_states == env.node_count + 3,
+            $sformatf("node %0d IRQ_ENABLE write took %0d wait states, expected %0d", node,
+                      result.wait_states, env.node_count + 3));
+      env.apb.transfer(1'b0, enf_apb_driver::node_addr(node, 7), '0, result);
+      check(result.completed && result.slverr && result.wait_states == env.node_count + 3,
+            $sformatf("node %0d unmapped read took %0d wait states with pslverr %0b", node,
+                      result.wait_states, result.slverr));
+    end
+  endtask
+
+  task pages();
+    env.begin_case("every page through NODE_PAGE");
+    for (int unsigned node = 0; node < env.node_count; node++) begin
+      for (int unsigned page = 1; page < 16; page++) begin
+        if (page >= 8 && page <= 11) begin
+          bit doubtful = 1'b0;
+          for (int unsigned m = 8 * (page % 4); m < 8 * (page % 4) + 8; m++) begin
+            doubtful |= env.fuse.slot_doubtful(node, m);
+          end
+          if (doubtful) continue;
+        end
+        write_reg(16'h090, 32'(page) | (random_word() & 32'hFFFF_FFF0));
+        for (int unsigned w = 0; w < PageWords; w++) begin
+          expect_reg(enf_apb_driver::node_addr(node, 16 + w), page_expected(node, page, w),
+                     $sformatf("node %0d page %0d word %0d", node, page, w + 1));
+        end
+      end
+    end
+    write_reg(16'h090, 32'h0);
+  endtask
+
+  task write_only_and_read_only();
+    env.begin_case("write-only registers read as zero, read-only ones ignore writes");
+    for (int unsigned node = 0; node < env.node_count; node++) begin
+      string what = $sformatf("node %0d", node);
+      expect_reg(enf_apb_driver::node_addr(node, 11), '0, {what, " CFG_COMMIT"});
+      expect_reg(enf_apb_driver::node_addr(node, 12), '0, {what, " ACTION"});
+      expect_reg(enf_apb_driver::node_addr(node, 13), '0, {what, " STORE_REMOVE"});
+      expect_reg(enf_apb_driver::node_addr(node, 5), '0, {what, " REPAIR_CLEAR"});
+
+      // zero in bit 9 of INFO leaves results_lost, a write of 0 to CFG_COMMIT commits nothing
+      write_node(node, 0, 32'hFFFF_FDFF);
+      write_node(node, 11, 32'hFFFF_FFFE);
+      write_node(node, 16 + random_range(0, 15), random_word());
+      write_node(node, 5, 32'hFFFF_FFFE);
+    end
+    for (int unsigned node = 0; node < env.node_count; node++) begin
+      check_node_regs(node, "after writes to read-only registers");
+    end
+  endtask
+
+  task powered_off();
+    int unsigned node = env.node_count - 2;
+    enf_word_t data;
+    bit slverr;
+    env.begin_case("powered-off node, always-on and partition registers");
+    env.driver.push_power(node, 1'b0);
+    env.driver.push_idle(20);
+    env.driver.wait_idle();
+    node_powered[node] = 1'b0;
+    node_lost[node] = 1'b1;
+    regs.cfg_stage[node] = '{default: '0};
+    write_node(node, 3, 32'h0000_0155);
+    regs.node_irq_enable[node] = 32'h0000_0155;
+    expect_reg(enf_apb_driver::node_addr(node, 3), 32'h0000_0155, "IRQ_ENABLE written while off");
+    for (int unsigned address = 8; address <= 13; address++) begin
+      write_node(node, address, 32'h0, 1'b1);
+      read_node(node, address, data, slverr);
+      check(slverr && data == '0, $sformatf(
+            "partition register %02h of a powered-off node read %08h err %0b", address, data,
+            slverr));
+    end
+    read_node(node, 16 + random_range(0, 15), data, slverr);
+    check(slverr && data == '0, $sformatf("PAGE of a powered-off node read %08h err %0b", data, slverr));
+    write_node(node, 5, 32'h0);
+    check_node_regs(node, "powered off");
+
+    env.begin_case("power restored");
+    env.driver.push_power(node, 1'b1);
+    env.driver.push_idle(20);
+    env.driver.wait_idle();
+    node_powered[node] = 1'b1;
+    void'(env.send(env.status_packet(DEST_UNICAST, node, 0, 1'b1), 2));
+    env.settle();
+    node_lost[node] = 1'b0;
+    check_node_regs(node, "powered again");
+    write_node(node, 3, 32'h0);
+    regs.node_irq_enable[node] = '0;
+  endtask
+
+  task body();
+    wait_fuse_idle();
+    window_latency();
+    pages();
+    write_only_and_read_only();
+    powered_off();
+    whole_state("end");
+  endtask
+endclass
