@@ -489,8 +489,12 @@ The findings of the design review keep their tests in the review tables.
        ``top_mbist_refusals`` (every refusal, bad trailers, STREAM and
        CAPTURE ignored in a session), ``top_mbist_power`` (power cycles and a
        disable in a session), ``top_mbist_example`` (the requirements'
-       ``mbist`` operation on every node, soft repair and a second run) and
-       ``top_mbist_cap`` (three nodes of four lanes under a cap of eight).
+       ``mbist`` operation on every node, soft repair and a second run),
+       ``top_mbist_cap`` (three nodes of four lanes under a cap of eight) and
+       ``top_mbist_ignored`` (STREAM and CAPTURE packets ignored in a session
+       with good and bad trailers, a first segment ignored and its later
+       segment after the session, and an ignored CAPTURE cut by a disable,
+       with ``STATUS`` read inside each packet).
      - in make test
    * - MBIST, BIRA and soft repair
      - ``top_mbist_repair`` on the default build and ``nobira_mbist_repair``

@@ -529,7 +529,6 @@ class enf_mem_node;
 
   // MBIST and REPAIR packet words at the node
   logic [WordWidth-1:0] words[10];
-  logic [WordWidth-1:0] stream_prefix;
   bit stream_ignored;
   bit capture_ignored;
 
@@ -623,7 +622,6 @@ class enf_mem_node;
     other.indeterminate = indeterminate;
     other.flags_unsure = flags_unsure;
     other.words = words;
-    other.stream_prefix = stream_prefix;
     other.stream_ignored = stream_ignored;
     other.capture_ignored = capture_ignored;
     return other;
@@ -1236,6 +1234,7 @@ class enf_mem_hooks;
       if (!world.config_valid[k]) return 1'b1;
       if (opcode == OP_STREAM) mem.stream_ignored = 1'b1;
       if (opcode == OP_CAPTURE) mem.capture_ignored = 1'b1;
+      if (mem.stream_ignored || mem.capture_ignored) world.scan[k].stream_error = 1'b1;
       return !(mem.stream_ignored || mem.capture_ignored);
     end
     if (world.ring_kind == KIND_PAYLOAD && delivered) begin
@@ -1243,18 +1242,15 @@ class enf_mem_hooks;
           world.ring_index < 10) begin
         mem.words[world.ring_index] = world.ring_data;
       end
-      if (opcode == OP_STREAM && world.ring_index == 0) mem.stream_prefix = world.ring_data;
+
+      // The chains are not shifted, so the held pattern stays. The ignored pattern does not
+      // become the one that failed last, so a later segment of it appends again.
+      if (mem.stream_ignored && world.ring_index == 0) begin
+        if (world.ring_data[26]) world.scan[k].append_invalid(world.ring_data[11:0]);
+        if (world.ring_data[27]) world.scan[k].append_invalid(world.ring_data[23:12]);
+      end
     end
     if (world.ring_kind == KIND_TRAILER && (mem.stream_ignored || mem.capture_ignored)) begin
-      enf_scan_node scan = world.scan[k];
-      logic [WordWidth-1:0] prefix = mem.stream_prefix;
-      scan.stream_error = 1'b1;
-      if (mem.stream_ignored) begin
-        // the chains are not shifted, so the held pattern stays
-        if (prefix[26]) scan.append_invalid(prefix[11:0]);
-        if (prefix[27]) scan.append_invalid(prefix[23:12]);
-        scan.remember_failed(prefix[11:0], prefix[26], prefix[23:12], prefix[27]);
-      end
       mem.stream_ignored  = 1'b0;
       mem.capture_ignored = 1'b0;
       return 1'b0;

@@ -174,6 +174,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_mbist_power mbist_power = new(env);
       return mbist_power;
     end
+    "top_mbist_ignored": begin
+      enf_test_mbist_ignored mbist_ignored = new(env);
+      return mbist_ignored;
+    end
     "top_mbist_example": begin
       enf_test_mbist_example mbist_example = new(env, name);
       return mbist_example;
