@@ -5,7 +5,6 @@ package enf_bira_pkg;
   localparam int unsigned CamDepth = 8;
   localparam int unsigned CamIndexWidth = $clog2(CamDepth);
   localparam int unsigned CamCountWidth = $clog2(CamDepth + 1);
-  localparam int unsigned SlotIdWidth = $clog2(RepairSlots);
   localparam int unsigned SpareCountWidth = 2;
   localparam int unsigned OrderCount = 6;
   localparam int unsigned OrderLength = SpareRows + SpareColumns;

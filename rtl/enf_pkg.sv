@@ -30,7 +30,6 @@ package enf_pkg;
   localparam int unsigned SpareRows = 2;
   localparam int unsigned SpareColumns = 2;
   localparam int unsigned RepairSlots = SpareRows + SpareColumns;
-  localparam int unsigned RepairRegWidth = 38;
   localparam int unsigned FuseWords = 256;
   localparam int unsigned FuseAddrWidth = 8;
   localparam int unsigned FuseBitWidth = 5;

@@ -10,6 +10,3 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/enf_tap_bridge.sv" -match "*'rst_rele
 // slot accessors and word formatters take a whole repair register and read some of its fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/enf_bira_pkg.sv" -match "*'register'*"
 
-// two package constants are read by no module of any build
-lint_off -rule UNUSEDPARAM -file "*rtl/enf_pkg.sv" -match "*'RepairRegWidth'*"
-lint_off -rule UNUSEDPARAM -file "*rtl/enf_bira_pkg.sv" -match "*'SlotIdWidth'*"
