@@ -2096,8 +2096,10 @@ so the transfer takes ``NODE_COUNT`` + 5 cycles with its setup cycle. It takes
 one cycle more when a distributor access enters the control ring in the same
 cycle. After a core reset the node window opens in cycle 6 (see Core reset), so
 that no access finds the partition of a powered node still held in reset. A
-node-window access whose first access cycle is earlier is handled as if it
-started in cycle 6, and its ``apb_pready`` is high in cycle ``NODE_COUNT`` + 9.
+node-window access to a node below ``NODE_COUNT`` whose first access cycle is
+earlier is handled as if it started in cycle 6, and its ``apb_pready`` is high
+in cycle ``NODE_COUNT`` + 9. An access to a node at or above ``NODE_COUNT``
+does not wait for the window and completes as a block-register transfer does.
 Every node-window read carries the page in register ``NODE_PAGE`` in data bits
 3:0, and only register ``PAGE`` uses it.
 

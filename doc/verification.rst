@@ -439,7 +439,13 @@ The findings of the design review keep their tests in the review tables.
        reads ``TAPSTATUS`` and shifts a PACKET word, which must find no room,
        be ignored and leave the word-dropped bit clear, checks that
        ``axis_in_tready``, ``tp_out`` and ``irq`` stay zero in reset, and
-       sends a TAP packet after it.
+       sends a TAP packet after it. ``top_regs_reset`` starts a node-window
+       read and write of node 0 and of the last node in each of the cycles 0
+       to 7 after a core reset, one reset each, and checks the cycle of
+       ``apb_pready``, ``apb_pslverr`` and the data, and a block-register read
+       in cycles 0 and 1. ``top_regs_reset_absent`` does the same for a read
+       of an absent node. The APB driver checks the completion cycle of every
+       block-register transfer near a reset.
      - in make test
    * - TCK reset under traffic, and a TAP access right after it
      - ``top_reset_traffic`` asserts ``trst_n`` under test-port traffic, and

@@ -18,6 +18,7 @@ class enf_apb_driver;
   semaphore          lock;
   int unsigned       transfers;
   int unsigned       failures;
+  longint unsigned   release_edge;
 
   function new(input virtual enf_apb_if vif, input int unsigned node_count);
     this.vif = vif;
@@ -27,7 +28,24 @@ class enf_apb_driver;
     window_bounded = 1'b0;
     trace = $test$plusargs("trace_apb");
     lock = new(1);
+    fork
+      watch_reset();
+    join_none
   endfunction
+
+  // first edge that samples rst_n high after a core reset
+  task watch_reset();
+    bit low = 1'b0;
+    forever begin
+      @(negedge vif.clk);
+      #1;
+      if (!vif.rst_n) low = 1'b1;
+      else if (low) begin
+        low = 1'b0;
+        release_edge = cycle_count + 1;
+      end
+    end
+  endtask
 
   function void idle_bus();
     vif.psel = 1'b0;
@@ -100,18 +118,34 @@ class enf_apb_driver;
     // completion rules
     if (!result.completed) begin
       failures++;
-      if (vif.rst_n && !quiet) check(1'b0, $sformatf("apb: transfer to %04h never completed", addr));
+      if (vif.rst_n && !quiet)
+        check(1'b0, $sformatf("apb: transfer to %04h never completed", addr));
       return;
     end
+
+    // a transfer near a core reset waits until the core can answer, from the second cycle
+    // after the release edge. an absent node answers as a block register does.
     if (!node_window || node >= node_count) begin
-      check(result.wait_states == 0, $sformatf(
-            "apb: %04h took %0d wait states, expected none", addr, result.wait_states));
-    end else if (window_bounded) begin
-      check(result.wait_states < node_count + 8, $sformatf(
-            "apb: node window access %04h took %0d wait states, the bound is %0d",
+      longint unsigned ready_cycle = result.setup_edge;
+      longint unsigned open_cycle = release_edge + 1;
+      if (ready_cycle < open_cycle) ready_cycle = open_cycle;
+      check(result.complete_edge == ready_cycle + 1, $sformatf(
+            "apb: %04h set up at edge %0d completed at edge %0d, expected %0d (release at %0d)",
             addr,
-            result.wait_states,
-            node_count + 8
+            result.setup_edge,
+            result.complete_edge,
+            ready_cycle + 1,
+            release_edge
+            ));
+    end else if (window_bounded) begin
+      longint unsigned open_cycle = result.setup_edge;
+      if (open_cycle < release_edge + 5) open_cycle = release_edge + 5;
+      check(result.complete_edge < open_cycle + node_count + 9, $sformatf(
+            "apb: window access %04h set up at edge %0d completed at edge %0d, bound %0d",
+            addr,
+            result.setup_edge,
+            result.complete_edge,
+            open_cycle + node_count + 8
             ));
     end
     if (node_window && node >= node_count) begin
@@ -133,7 +167,7 @@ class enf_apb_driver;
   endtask
 
   static function logic [ApbAddrWidth-1:0] node_addr(input int unsigned node,
-                                                    input int unsigned register);
+                                                     input int unsigned register);
     return ApbAddrWidth'(32'h8000 + node * 32'h200 + register * 4);
   endfunction
 endclass

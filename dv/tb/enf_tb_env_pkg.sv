@@ -36,6 +36,7 @@ package enf_tb_env_pkg;
   `include "enf_test_scan_nocompare.svh"
   `include "enf_test_regs_base.svh"
   `include "enf_test_regs.svh"
+  `include "enf_test_regs_reset.svh"
   `include "enf_test_fuse.svh"
   `include "enf_test_regs_irq.svh"
   `include "enf_test_tap.svh"

@@ -101,6 +101,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_regs_window regs_window = new(env);
       return regs_window;
     end
+    "top_regs_reset": begin
+      enf_test_regs_reset regs_reset = new(env);
+      return regs_reset;
+    end
     "top_regs_irq": begin
       enf_test_regs_irq regs_irq = new(env);
       return regs_irq;
