@@ -1786,12 +1786,18 @@ takes at most 256 × 13 cycles plus the parse and control-ring tail, so the load
 is complete, with every merge applied to its repair register, within 4,096
 cycles of the core leaving reset.
 
-Register ``FUSE_LOAD_CYCLES`` gives the length of the last load. It counts from
-the load's start to the cycle in which the control-ring answer of the load's
-last merge returns. The load after reset starts in the first cycle in which the
-core logic is out of reset (see Core reset), and a run-time load starts when
-command 3 starts, so its count includes the clear broadcast. The register is
-loaded when the load ends, in the cycle in which ``load_done`` is set.
+Register ``FUSE_LOAD_CYCLES`` gives the length of the last load, from the
+cycle in which the load starts to the cycle in which it ends, both included.
+The load after reset starts in the first cycle in which the core logic is out
+of reset (see Core reset), and a run-time load starts when command 3 starts, so
+its count includes the clear broadcast. A load ends once the walk has found the
+end of the array or a bad header, every record it read is parsed and the
+control-ring answer of its last merge has returned. It therefore never ends
+before the cycle of that answer, and ends in that cycle when the walk has
+already finished. A walk that still reads words behind the last merge (records
+of absent nodes, a block after a bad parity, blocks without the done bit)
+ends the load later. ``load_done`` and the register take their new values two
+cycles after the cycle in which the load ends.
 
 Command queue
 -------------

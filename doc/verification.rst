@@ -314,7 +314,14 @@ own, with a reference written from the specification.
        record words, around the done bit and in the merges, and each reset
        is followed by the load, a further burn and a reload, all checked
        against the model walk. A pulse cut by the reset blows its bit or not
-       at random.
+       at random. Every cycle the bench samples busy, ``load_done``, the last
+       eFuse answer and the last merge answer. It checks that busy is low for
+       exactly one cycle between queued commands (analyze behind the load,
+       analyze, analyze, burn and load queued behind a grant), and on every
+       load that ``FUSE_LOAD_CYCLES`` counts from the start to the end given
+       by the specification, that ``load_done`` and the register change
+       together, and that the load never ends before its last merge answer
+       and ends with it when the walk finished first.
      - ``fuse_random`` (40 images, 20 cut burns), ``fuse_long`` (400
        images, 200 cut burns) and ``fuse_target4``
    * - ``unit_sched``

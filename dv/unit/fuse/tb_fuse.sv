@@ -2,7 +2,7 @@ module tb_fuse;
 
   // a passing run takes about these cycles, the watchdog allows twice that
   localparam longint unsigned Target4Cycles = 4_000;
-  localparam longint unsigned DirectedCycles = 520_000;
+  localparam longint unsigned DirectedCycles = 570_000;
   localparam longint unsigned ImageCycles = 500;
   localparam longint unsigned CutCycles = 37_000;
 

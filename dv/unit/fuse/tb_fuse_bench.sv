@@ -28,6 +28,7 @@ module tb_fuse_bench
     longint unsigned due;
     bit              error;
     int unsigned     data;
+    bit              merge;
   } response_t;
 
   logic                          clk;
@@ -37,6 +38,7 @@ module tb_fuse_bench
   logic             [15:0]       regs_fuse_pulse;
   enf_ctrl_req_t                 fuse_ctrl_req;
   enf_ctrl_resp_t                ctrl_fuse_resp;
+  bit                            ctrl_fuse_resp_merge;
   logic                          fuse_sched_hold;
   logic                          sched_fuse_active;
   logic                          fuse_read_en;
@@ -310,6 +312,7 @@ module tb_fuse_bench
     int unsigned node = request.node;
     response.error = 0;
     response.data  = 0;
+    response.merge = request.op == CTRL_RING_MERGE;
     ring_count++;
     unique case (request.op)
       CTRL_RING_MERGE: begin
@@ -408,13 +411,16 @@ module tb_fuse_bench
   always @(posedge clk) begin
     if (!rst_n) begin
       ctrl_fuse_resp <= '0;
+      ctrl_fuse_resp_merge <= 1'b0;
       response_queue.delete();
     end else begin
       ctrl_fuse_resp <= '0;
+      ctrl_fuse_resp_merge <= 1'b0;
       if (response_queue.size() != 0 && response_queue[0].due <= cycle) begin
         ctrl_fuse_resp.valid <= 1'b1;
         ctrl_fuse_resp.error <= response_queue[0].error;
         ctrl_fuse_resp.data  <= response_queue[0].data;
+        ctrl_fuse_resp_merge <= response_queue[0].merge;
         response_queue.pop_front();
       end
       if (fuse_ctrl_req.valid) begin
@@ -440,6 +446,30 @@ module tb_fuse_bench
       end else if (u_dut.queue_dist_start && first_start_cycle == 0) begin
         first_start_cycle <= cycle;
       end
+    end
+  end
+
+  // answers of merges and reads, the rise of load_done and the busy bit, by cycle
+  longint unsigned        merge_answer_cycle;
+  longint unsigned        read_answer_cycle;
+  longint unsigned        load_done_cycle;
+  bit                     load_done_seen;
+  longint unsigned        load_cycles_change;
+  logic            [15:0] load_cycles_seen;
+  bit                     busy_watch;
+  bit                     busy_trace         [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_done_seen = 0;
+    end else begin
+      if (ctrl_fuse_resp.valid && ctrl_fuse_resp_merge) merge_answer_cycle = cycle;
+      if (fuse_read_valid) read_answer_cycle = cycle;
+      if (fuse_regs_status[StatusLoadDone] && !load_done_seen) load_done_cycle = cycle;
+      load_done_seen = fuse_regs_status[StatusLoadDone];
+      if (fuse_regs_load_cycles !== load_cycles_seen) load_cycles_change = cycle;
+      load_cycles_seen = fuse_regs_load_cycles;
+      if (busy_watch) busy_trace.push_back(fuse_regs_status[StatusBusy]);
     end
   end
 
@@ -472,6 +502,9 @@ module tb_fuse_bench
     read_log.delete();
     last_merge_applied = 0;
     last_request_cycle = 0;
+    merge_answer_cycle = 0;
+    read_answer_cycle = 0;
+    load_done_cycle = 0;
     clear_count = 0;
     soft_count = 0;
     remove_count = 0;
@@ -578,6 +611,66 @@ module tb_fuse_bench
     expect_equal(fuse_regs_status[StatusHeaderError], walk.header_error, {what, " header_error"});
   endfunction
 
+  // a load that ends in cycle e shows load_done and its count of e - start + 1 in cycle e + 2.
+  // the end is held to the last merge answer only when the walk's last read was answered
+  // WalkMargin or more cycles before it, a cycle to decode that header and three to parse the
+  // records of the word read before it.
+  localparam int unsigned WalkMargin = 4;
+
+  function automatic void check_load_cycles(longint unsigned start, int unsigned merges,
+                                            string what);
+    longint unsigned finish;
+    longint unsigned expected;
+    if (load_done_cycle <= start) begin
+      fail($sformatf("%s: load_done did not rise after the start in cycle %0d", what, start));
+      return;
+    end
+    finish   = load_done_cycle - 2;
+    expected = finish - start + 1;
+    if (expected > 16'hFFFF) expected = 16'hFFFF;
+    expect_equal(fuse_regs_load_cycles, expected, {what, " FUSE_LOAD_CYCLES"});
+    if (load_cycles_change > start) begin
+      expect_equal(load_cycles_change - start, load_done_cycle - start, {
+                   what, " cycle in which FUSE_LOAD_CYCLES changed"});
+    end
+    if (merges == 0) return;
+
+    // end against the last merge answer, in cycles from the start
+    if (merge_answer_cycle <= start) begin
+      fail($sformatf("%s: no merge answer after the start", what));
+    end else if (finish < merge_answer_cycle) begin
+      fail($sformatf(
+           "%s: load ended in cycle %0d, before the last merge answer in cycle %0d",
+           what,
+           finish - start,
+           merge_answer_cycle - start
+           ));
+    end else if (read_answer_cycle + WalkMargin <= merge_answer_cycle) begin
+      expect_equal(finish - start, merge_answer_cycle - start, {
+                   what, " end of a load whose walk had finished"});
+    end
+  endfunction
+
+  // commands that run back to back leave busy low for exactly one cycle between them
+  function automatic void check_busy_runs(int unsigned commands, string what);
+    int unsigned runs = 0;
+    int unsigned low = 0;
+    foreach (busy_trace[index]) begin
+      if (!busy_trace[index]) begin
+        if (runs != 0) low++;
+        continue;
+      end
+      if (runs == 0 || low != 0) begin
+        if (runs != 0 && low != 1) begin
+          fail($sformatf("%s: busy low for %0d cycles before command %0d", what, low, runs + 1));
+        end
+        runs++;
+      end
+      low = 0;
+    end
+    expect_equal(runs, commands, {what, " busy periods"});
+  endfunction
+
   // random images: done and undone blocks, bad parity, bad headers, junk after the end
   function automatic bit random_image(int unsigned node_limit, ref bit forbidden[ArrayWords]);
     int unsigned addr = 0;
@@ -644,6 +737,7 @@ module tb_fuse_bench
     wait_quiet(20000, what);
     check_merges(walk.merges, what);
     check_load_status(walk, what);
+    check_load_cycles(release_cycle, walk.merges.size(), what);
     foreach (read_log[index]) begin
       if (forbidden[read_log[index]]) begin
         fail($sformatf("%s read word %0d inside a block without done", what, read_log[index]));
@@ -696,6 +790,7 @@ module tb_fuse_bench
     wait_quiet(1000, "target load");
     check_merges(walk.merges, "target");
     check_load_status(walk, "target");
+    check_load_cycles(release_cycle, walk.merges.size(), "target");
     expect_equal(merge_log.size(), records.size() * 4, "target merges");
     $display("TARGET4 load_cycles=%0d applied=%0d register=%0d merges=%0d nodes=%0d limit=%0d",
              done_cycle, last_merge_applied, fuse_regs_load_cycles, merge_log.size(), NODE_COUNT,
@@ -941,7 +1036,7 @@ module tb_fuse_bench
     figures_t    figures;
     word_queue_t block;
     word_queue_t first;
-    record_t     records    [$];
+    record_t     records                   [$];
     int unsigned base;
     int unsigned stuck_word;
     int unsigned stuck_bit;
@@ -979,8 +1074,11 @@ module tb_fuse_bench
     expect_equal(fuse_regs_status[8:0], expected_end, {what, " end"});
     expect_equal(merge_log.size(), 0, {what, " merges"});
     expect_equal(error_count, 1, {what, " error events"});
-    for (int unsigned index = stuck_place == STUCK_DONE ? base + block.size() : base + stuck_word + 1;
-         index < ArrayWords; index++) begin
+    for (
+        int unsigned index = stuck_place == STUCK_DONE ? base + block.size() : base + stuck_word + 1;
+        index < ArrayWords;
+        index++
+    ) begin
       expect_equal(fuse_array[index], 0, {what, " words after the mismatch"});
     end
 
@@ -1003,10 +1101,11 @@ module tb_fuse_bench
     for (int unsigned round = 0; round < 6; round++) begin
       string what = $sformatf("last memory %0d", round);
       burn_and_check($urandom_range(1, 5), fuse_regs_status[8:0], what, 1);
-      expect_equal(merge_log.size() != 0 &&
+      expect_equal(
+          merge_log.size() != 0 &&
                    merge_log[merge_log.size()-1].node == 6'(NODE_COUNT - 1) &&
-                   merge_log[merge_log.size()-1].memory == 5'(Memories - 1), 1, {
-                   what, " last merge on the last memory"});
+                   merge_log[merge_log.size()-1].memory == 5'(Memories - 1),
+          1, {what, " last merge on the last memory"});
     end
     reload_and_check("last memory reload");
   endtask
@@ -1278,7 +1377,7 @@ module tb_fuse_bench
 
   // queue order, overflow and undefined commands
   task automatic run_queue();
-    int unsigned order[$];
+    int unsigned order  [$];
     int unsigned waited;
     clear_array();
     reset_dut(0);
@@ -1404,6 +1503,77 @@ module tb_fuse_bench
     expect_equal(fuse_regs_analyze[0], 0, "no bira analyze");
   endtask
 
+  // commands queued behind the boot load and behind each other, and a run-time load on its own
+  task automatic run_back_to_back();
+    record_t     records[$];
+    walk_t       walk;
+    int unsigned order  [$];
+    string       what;
+
+    // analyze behind the boot load
+    clear_array();
+    for (int unsigned index = 0; index < 8; index++) records.push_back(random_record(NODE_COUNT));
+    place(0, build_block(records, 1));
+    walk = walk_image(fuse_array, NODE_COUNT);
+    busy_trace.delete();
+    busy_watch = 1;
+    reset_dut(12);
+    command_write(CTRL_REPAIR_ANALYZE);
+    expect_equal(fuse_regs_status[StatusBusy], 1, "boot load still running behind a command");
+    wait_quiet(50000, "analyze behind the boot load");
+    busy_watch = 0;
+    check_busy_runs(2, "analyze behind the boot load");
+    check_load_cycles(release_cycle, walk.merges.size(), "boot load with a command queued");
+    expect_equal(done_commands.size(), 2, "commands behind the boot load");
+
+    // analyze behind analyze, burn behind analyze and load behind burn
+    some_repairs(4);
+    regs_fuse_pulse   <= 16'd1;
+    sched_fuse_active <= 1'b1;
+    @(posedge clk);
+    done_commands.delete();
+    order = '{CTRL_REPAIR_ANALYZE, CTRL_REPAIR_ANALYZE, CTRL_REPAIR_BURN, CTRL_LOAD_FUSE};
+    // register writes are at least two cycles apart
+    foreach (order[index]) begin
+      command_write(order[index]);
+      @(posedge clk);
+    end
+    expect_equal(fuse_regs_status[20:18], order.size(), "commands waiting back to back");
+    busy_trace.delete();
+    busy_watch = 1;
+    sched_fuse_active <= 1'b0;
+    wait_quiet(2000000, "commands back to back");
+    busy_watch = 0;
+    check_busy_runs(order.size(), "commands back to back");
+    expect_equal(done_commands.size(), order.size(), "commands back to back done");
+    foreach (order[index]) begin
+      if (index < done_commands.size()) begin
+        expect_equal(done_commands[index], order[index], $sformatf("back to back command %0d", index
+                     ));
+      end
+    end
+
+    // a run-time load that waits behind no command starts nine cycles after the last grant
+    for (int unsigned round = 0; round < 3; round++) begin
+      what = $sformatf("run-time load %0d", round);
+      fuse_latency = round == 0 ? 12 : 0;
+      walk = walk_image(fuse_array, NODE_COUNT);
+      sched_fuse_active <= 1'b1;
+      @(posedge clk);
+      command_write(CTRL_LOAD_FUSE);
+      repeat ($urandom_range(1, 20)) @(posedge clk);
+      merge_answer_cycle = 0;
+      read_answer_cycle = 0;
+      load_done_cycle = 0;
+      sched_fuse_active <= 1'b0;
+      wait_quiet(20000, what);
+      check_load_status(walk, what);
+      expect_equal(walk.merges.size() != 0, 1, {what, " has merges"});
+      check_load_cycles(last_grant_cycle + 9, walk.merges.size(), what);
+    end
+    fuse_latency = 0;
+  endtask
+
   string       test_name;
   int unsigned images;
   int unsigned cut_rounds;
@@ -1443,6 +1613,7 @@ module tb_fuse_bench
           NAME, images, boot_merges, boot_load_errors, boot_header_errors, mid_load_resets);
       run_parity();
       run_queue();
+      run_back_to_back();
       run_soft();
       if (ENABLE_BIRA) begin
         run_bad_header();
@@ -1458,10 +1629,11 @@ module tb_fuse_bench
         run_last_memory();
         clear_array();
         for (int unsigned round = 0; round < cut_rounds; round++) run_reset_burn(round);
-        $display("%s burns cut by a reset: %0d header clear, %0d header partial, %0d records, %0d done bit, %0d merges, %0d after, %0d pulses cut, %0d of them blown",
-                 NAME, cut_phases[CUT_HEADER_CLEAR], cut_phases[CUT_HEADER_PARTIAL],
-                 cut_phases[CUT_RECORDS], cut_phases[CUT_DONE_BIT], cut_phases[CUT_MERGES],
-                 cut_phases[CUT_AFTER], cut_pulses, cut_blown);
+        $display(
+            "%s burns cut by a reset: %0d header clear, %0d header partial, %0d records, %0d done bit, %0d merges, %0d after, %0d pulses cut, %0d of them blown",
+            NAME, cut_phases[CUT_HEADER_CLEAR], cut_phases[CUT_HEADER_PARTIAL],
+            cut_phases[CUT_RECORDS], cut_phases[CUT_DONE_BIT], cut_phases[CUT_MERGES],
+            cut_phases[CUT_AFTER], cut_pulses, cut_blown);
         for (int unsigned round = 0; round < 4; round++) run_power_off(round[0], round);
       end else begin
         run_no_bira();
