@@ -206,9 +206,12 @@ wrapper module that Verilator writes for the library in place of
 ``rtl/enf_node.sv``. The wrapper has the node's ports, takes the two
 parameters and stops the simulation if they differ from those of the library.
 The RTL inside each node, with its assertions and its random initial state,
-is unchanged. The hop monitor binds to the wrapper's ports. The unit
-testbench of the node (``dv/unit/node``) builds four nodes from the RTL
-directly.
+is unchanged. The hop monitor binds to the wrapper's ports. The node and
+node-register testbenches link the library of the default build, and the
+scan-host testbench links the libraries of the default and the no-compare
+builds side by side, each under its own module name. The testbench SRAM and
+chain models keep every memory and chain of the ring in one module each, so
+that their code is not repeated for every instance.
 
 The following tests run on the 64-node default build:
 
@@ -249,9 +252,12 @@ the last tile of a ring with fewer than six.
      - 6
      - 50
 
-The runner starts the longest tests first. It orders them by their run times
-in the last run in the same log folder or, for a test without one, by the
-times listed in ``dv/tests/durations.tsv``, and then by build size.
+Every test is a make job that depends on its image, so it starts as soon as
+that image is built and shares the job slots with the builds. The runner
+lists the tests by the build time of their image plus their own run time,
+longest first, from the times in the last run in the same log folder or, for
+a test without one, from ``dv/tests/durations.tsv``, and make builds the
+images in that order.
 
 Unit testbenches
 ================

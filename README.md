@@ -63,7 +63,11 @@ make lint elab test mutants
 
 This is the test command, and `.ci/run` installs what it needs and runs it. `make lint` runs
 Verilator `-Wall` and slang on the four shipped builds (default at 64 nodes, and each option
-off at 8 nodes), with every waiver and its reason in `rtl/lint/enf_waivers.vlt`. `make elab`
+off at 8 nodes), with every waiver and its reason in `rtl/lint/enf_waivers.vlt`, and checks the
+C register header `include/enf_regs.h` against the register tables of the specification.
+Verilator lints the default build in two runs: through elaboration at 64 nodes, and with every
+check at eight nodes, because its checks on the flattened design take several seconds for each
+node instance. `make elab`
 reads each build into Yosys with `read_slang` and fails on a latch, a combinational loop, or an
 undriven or multiply driven net. `make test` builds the unit and top-level testbenches with
 assertions on, runs the suite in `dv/tests/suite.txt` from random initial state on fixed seeds,
@@ -77,9 +81,10 @@ time. `make synth` runs outside CI (see Synthesis).
 
 The top-level images link `enf_node` as a library that Verilator builds once per pair of node
 parameters, because Verilator writes separate code for every instance of a large module and 64
-nodes came to 1.2 GB of C++ (Enif-PSN verification plan, section Test builds). `.ci/run` runs
-lint beside elab and test, prints the time of every step and lists every failed test, mutant
-row and check at the end.
+nodes came to 1.2 GB of C++ (Enif-PSN verification plan, section Test builds). Each test is
+a make job that starts once its image is built, longest first. `.ci/run` runs lint, elab and
+test under one make with one job slot per core, then the mutants, prints the time of every
+step and lists every failed test, mutant row and check at the end.
 
 The test cores of the scan tests are written in `dv/tests/cases/cores`, synthesized with Yosys
 and stitched into scan chains at build time, and their expected responses are computed at build
@@ -100,12 +105,12 @@ The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and 
 held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876 cycles
 against a stall limit of 1,024 with no abort (`top_axis_throughput`, eight nodes, `make test`).
 
-A clean clone of this version passed `.ci/run` with an empty home folder on an 8-core machine
-with one or two long simulations running beside it: lint 711 s, run beside elab 90 s
-and test 1,288 s (101 passed, 0 failed, and `node_random`, `node_long`, `node_cases` as known
-issues), then mutants 343 s (27 killed, 1 proved equivalent, 2 waived), 29 minutes in all.
-The test step is spent mostly in building the 23 unit and top-level images. The longest test is
-`top_mbist_example` at 64 nodes (377 s in that run).
+A clean clone of this version passed `.ci/run` with an empty home folder on an otherwise idle
+8-core machine in 18.5 minutes: lint, elab and test under one make took 861 s from their common
+start (lint ended at 93 s and elab at 85 s; 120 passed, 0 failed, no known failures), then the
+mutants 243 s (27 killed, 1 proved equivalent, 2 waived). Most of the test step is the build of
+the five top-level images, about 410 s each side by side, and the 64-node tests behind the
+default image, of which `top_mbist_example` is the longest (184 s in that run).
 
 ### Synthesis
 
@@ -131,43 +136,47 @@ no layout has been run.
 
 ## Known issues
 
-- The CI time aim for lint, elab and test is missed: they took 1,378 s of wall time in the last
-  clean run against ten minutes, while the whole of `.ci/run` took 29 minutes against half an
-  hour and the mutants 343 s (see Measured results). Linking the node as a library cut the
-  64-node image from about 80 minutes of build to about 5. What remains is the C++ build of the
-  images (the testbench's SRAM and chain models still get separate code for each of their 2,048
-  and 64 instances, and the scan-host testbench compiles two whole nodes), the 64-node
-  Verilator lint of about 9 minutes on one core, and the 64-node tests at about 170 to 330
-  cycles a second.
+- The CI time aim for lint, elab and test is missed: they took 861 s of wall time in the last
+  clean run against ten minutes, while the whole of `.ci/run` took 18.5 minutes against half an
+  hour (see Measured results). What remains is the C++ build of the five top-level images,
+  each of which compiles the whole class-based testbench again, and the 64-node tests at about
+  200 to 330 cycles a second, which start only once the 64-node image is built.
 - No layout has been run, and `make pnr`, `make coverage` and `make formal` do not exist yet,
   although every unit now runs at the top level.
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
   design needs about 18 GB in Yosys.
-- The top-level images and the node and node-register testbenches simulate the node through
-  the library wrapper that Verilator writes (`--lib-create`), not as part of one model. The
-  node's RTL, checkers and random initial state are the same. The scan-host testbench, which
-  places a node with and one without the comparator side by side, still compiles both nodes
-  in full.
-- The node testbench's initial process holds every task of the bench inlined into one function
-  of about 19 MB, so its image is built without Verilator's gate pass and without C++
-  optimization.
-- The node testbench finds two faults of the node, kept in the suite as known: a REPAIR clear
-  of results (action 3) clears `mbist_done` at once but `stream_error` and the invalid list one
-  cycle later, which `node_long` and `node_random` at one seed in ten meet, and a CAPTURE with
-  a bad trailer that an MBIST session makes the node ignore does not set `stream_error`, where
-  a STREAM in its place does. `node_cases` runs both as directed cases. The bench avoids
-  power-on next to queued register writes, disables next to MBIST packets and capture
-  overruns, where the specification does not give the cycle or the outcome, and it runs with no
-  memory present and the grant tied low.
+- The top-level images and the node, node-register and scan-host testbenches simulate the
+  node through the library wrapper that Verilator writes (`--lib-create`), not as part of one
+  model. The node's RTL, checkers and random initial state are the same.
+- Verilator's checks on the flattened design (case coverage, latches, ordering, combinational
+  loops, reset use) see the ring-sized units of the default build (ingress, register block,
+  scheduler, fuse side) at eight nodes only. The 64-node default build is linted by Verilator
+  through elaboration, and by slang in full.
+- The node testbench avoids power-on next to queued register writes, disables next to MBIST
+  packets and capture overruns, and runs with no memory present and the grant tied low. It
+  accepts a register read one edge either side of the cycle the specification gives.
 - A fuse header that a core reset cut short is walked over as one word, so each such reset costs
   one word of the array. A header with a reserved bit, or with the done bit beside a wrong
   complement, stops a load with `header_error`, and burns are refused until a load finds no such
-  header. A bit left marginal by a cut pulse is outside the eFuse model, which never blows a bit
-  whose pulse a reset cut, so the case where the specification lets such a bit blow is not run.
+  header. The eFuse model blows the bit of a pulse that a reset cuts, or leaves it clear, at
+  random (`top_fuse_cut_blow`), and knows no marginal bit.
 - The reference model does not time a running repair command: a command from a CTRL packet that
   meets no session runs at once in the model. An overflow behind a command that is still running
   is therefore checked only through `COMMAND` writes (`top_fuse_queue`), and `COMMAND` writes
   bypass the model's queue.
+- The reference model does not decide ring ownership. It takes the owner from the transfers
+  the design makes, so priority, the lock, the release time and `axis_in_tready` under the
+  credit rule are checked by directed tests only (`top_ports_ownership`, `top_ports_lock`,
+  `top_ports_handover`, `top_axis_throughput`), never under random traffic. A test-port word
+  that a lock to another port refuses while no port owns the ring has no outcome in the
+  specification, and the `TAPSTATUS` FIFO level is not defined to the word.
+- A `CFG_COMMIT` through the node window is not tested at the top level, because the reference
+  model takes configurations from CFG packets only, and node interrupt bit 7 from a session
+  stopped by a disable is not read through `IRQ_STATUS` at the top level.
+- `syn/enf_top.sdc` declares `clk` and `tck` asynchronous and sets no maximum delay on the gray
+  pointers of the TAP FIFO, so their skew is not bounded when a layout is made. The ingress
+  credit counter stops at 96, so a credit returned while it is full is caught only by the
+  bound checker.
 - The reference model resets a powered-off partition only when the next ring word passes that
   node, so register reads in between would see stale status bits 17 and 18. The tests send a
   status frame after each power cycle. The model does not take register `ACTION` or
@@ -175,6 +184,8 @@ no layout has been run.
 - At the top level the exhaustive allocator's verdict for each memory is printed but not
   asserted. The repair invariant (a repairable result covers every logged fail with free spares
   only, and a flagged memory gets no slot) is asserted there by `enf_repair_invariant.svh`.
+- `top_mbist_ignored` cuts an ignored CAPTURE by a disable, but never cuts an ignored STREAM
+  before its first prefix word, nor either packet by a power-off.
 - `top_scan_lost` drops the stream of a powered-off tile but still sends its capture, so it
   does not lose both as review finding R6 describes.
 - While MBIST sessions run, only the scheduler pointer of `BIST_STATUS` is compared with the
@@ -186,6 +197,8 @@ no layout has been run.
   disable that comes after the last memory's end, before the test reads the node, as a stop.
   The tests avoid that timing.
 - The BIRA's failed-spare rule and its checker assume two spares of each kind.
+- The fuse testbench reads the distributor's internal start pulse to check that a command starts
+  nine cycles after the last grant, instead of taking that cycle from the ports.
 - `top_axis_throughput` runs at eight nodes. At 64 nodes the absence of a credit stall follows
   from 96 credits against at most 71 words in flight and has not been measured.
 - In simulation a reset net that starts low has no falling edge, so its flops reset only at their
