@@ -121,14 +121,14 @@ node alone for its internal paths and writes a timing model of its ports, and th
 with that model in every ring position, at the slow corner with `syn/enf_top.sdc` (`clk` at
 384 MHz, `tck` at 50 MHz). The step fails on a timer warning other than the library's own, a
 clock without a timed path, an unclocked register, a combinational loop or a failing endpoint.
-The last run, on this version's RTL, took 7 minutes with two cores and printed:
+The last run, on this version's RTL, took 12 minutes and printed:
 
 | Figure | Value |
 | --- | --- |
-| Cells | 8,990,924 (64 nodes of 139,891, head and tail 37,964) |
-| Area | 1,158,407 um2 (64 nodes of 18,011.7 um2, head and tail 5,656.1 um2) |
-| Node, worst setup slack | +1,069 ps (BIRA allocation snapshot of lane 2), no failing endpoint |
-| `clk`, worst setup slack | +588 ps (node 53 into the scheduler's lane count), no failing endpoint |
+| Cells | 8,969,520 (64 nodes of 139,557, head and tail 37,936) |
+| Area | 1,156,220 um2 (64 nodes of 17,977.7 um2, head and tail 5,644.3 um2) |
+| Node, worst setup slack | +1,045 ps (BIRA test register of lane 2), no failing endpoint |
+| `clk`, worst setup slack | +555 ps (into the scheduler's lane count), no failing endpoint |
 | `tck`, worst setup slack | +5,911 ps, no failing endpoint |
 
 The total negative slack of every clock is zero. Hold timing is not checked in synthesis, and
