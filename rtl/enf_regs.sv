@@ -10,6 +10,7 @@ module enf_regs
     input logic clk,
     input logic rst_n,
     input logic rst_released,
+    input logic ingress_released,
 
     // apb4
     input  logic                    apb_psel,
@@ -67,29 +68,28 @@ module enf_regs
     WINDOW_RESPONSE
   } enf_window_state_e;
 
-  enf_apb_addr_t                              address;
-  logic                                       access;
-  logic                                       block_access;
-  logic                                       window_access;
-  logic                                       window_absent;
-  logic                                       block_write;
-  logic              [         WordWidth-1:0] block_rdata;
-  logic                                       block_hit;
-  logic              [         PageWidth-1:0] node_page;
-  enf_window_state_e                          window_state_q;
-  enf_window_state_e                          window_state_d;
-  enf_ctrl_req_t                              request_q;
-  enf_ctrl_req_t                              request_d;
-  logic                                       request_enable;
-  logic                                       ready;
-  logic                                       error;
-  logic              [         WordWidth-1:0] read_data;
-  logic              [IngressResetStages-1:0] window_delay_q;
-  logic                                       window_open;
+  enf_apb_addr_t                     address;
+  logic                              access;
+  logic                              block_access;
+  logic                              window_access;
+  logic                              window_absent;
+  logic                              block_write;
+  logic              [WordWidth-1:0] block_rdata;
+  logic                              block_hit;
+  logic              [PageWidth-1:0] node_page;
+  enf_window_state_e                 window_state_q;
+  enf_window_state_e                 window_state_d;
+  enf_ctrl_req_t                     request_q;
+  enf_ctrl_req_t                     request_d;
+  logic                              request_enable;
+  logic                              ready;
+  logic                              error;
+  logic              [WordWidth-1:0] read_data;
+  logic                              window_open;
 
   // strobes, protection and the byte offset are ignored, and every write is a full word
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                       ignored;
+  logic                              ignored;
   assign ignored = ^{apb_pstrb, apb_pprot, address.byte_offset};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -144,15 +144,7 @@ module enf_regs
 
   // the window opens with the ingress, once powered partitions have left reset, so an early
   // access waits instead of finding its partition registers in reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_delay_q <= '0;
-    end else if (!window_open) begin
-      window_delay_q <= {window_delay_q[IngressResetStages-2:0], 1'b1};
-    end
-  end
-
-  assign window_open = window_delay_q[IngressResetStages-1];
+  assign window_open = ingress_released;
 
   // node window through the control ring, one access outstanding
   always_comb begin
@@ -190,7 +182,7 @@ module enf_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_state_q <= WINDOW_IDLE;
-    end else if (window_state_q != window_state_d) begin
+    end else begin
       window_state_q <= window_state_d;
     end
   end

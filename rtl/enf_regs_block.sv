@@ -140,7 +140,7 @@ module enf_regs_block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_errors_q <= 1'b0;
-    end else if (clear_errors_q || clear_errors_d) begin
+    end else begin
       clear_errors_q <= clear_errors_d;
     end
   end
@@ -172,7 +172,7 @@ module enf_regs_block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       node_irq_q <= '0;
-    end else if (node_irq_q != node_regs_irq) begin
+    end else begin
       node_irq_q <= node_regs_irq;
     end
   end
@@ -202,7 +202,7 @@ module enf_regs_block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       command_q <= '0;
-    end else if (command_q.valid || write_command) begin
+    end else begin
       command_q.valid <= write_command;
       command_q.code  <= write_command ? apb_block_wdata[3:0] : '0;
     end

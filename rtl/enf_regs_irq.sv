@@ -27,7 +27,6 @@ module enf_regs_irq
   enf_block_irq_t cleared;
   enf_block_irq_t enable_q;
   logic           irq_q;
-  logic           irq_d;
 
   // events
   always_comb begin
@@ -64,13 +63,11 @@ module enf_regs_irq
     end
   end
 
-  assign irq_d = (status & enable_q) != '0;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_q <= 1'b0;
-    end else if (irq_q != irq_d) begin
-      irq_q <= irq_d;
+    end else begin
+      irq_q <= (status & enable_q) != '0;
     end
   end
 

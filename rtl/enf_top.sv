@@ -273,6 +273,7 @@ module enf_top
       .clk                      (clk),
       .rst_n                    (core_rst_n),
       .rst_released             (core_released),
+      .ingress_released         (ingress_released),
       .apb_psel                 (apb_psel),
       .apb_penable              (apb_penable),
       .apb_pwrite               (apb_pwrite),

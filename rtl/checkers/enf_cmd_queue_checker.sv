@@ -36,8 +36,9 @@ module enf_cmd_queue_checker
   logic                                           write_repair;
 
   assign packet_repair = ingress_fuse_command.valid && !ingress_fuse_command.undefined &&
-      ingress_fuse_command.command inside {[4'd1 : 4'd4]};
-  assign write_repair = regs_fuse_command.valid && regs_fuse_command.code inside {[4'd1 : 4'd4]};
+      ingress_fuse_command.command inside {[CTRL_REPAIR_ANALYZE : CTRL_LOAD_BIRA]};
+  assign write_repair = regs_fuse_command.valid &&
+      regs_fuse_command.code inside {[CTRL_REPAIR_ANALYZE : CTRL_LOAD_BIRA]};
 
   always_comb begin
     shadow_d = shadow_q;

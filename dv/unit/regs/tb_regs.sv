@@ -33,6 +33,7 @@ module tb_regs;
 
   logic clk;
   logic rst_n;
+  logic ingress_released;
   logic apb_psel;
   logic apb_penable;
   logic apb_pwrite;
@@ -90,6 +91,16 @@ module tb_regs;
   int unsigned command_pulses;
   int unsigned window_count;
 
+  // the window opens with the ingress, as in the top
+  enf_reset_sync #(
+      .STAGES(IngressResetStages)
+  ) u_ingress_reset_sync (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rst_sync_n  (),
+      .rst_released(ingress_released)
+  );
+
   enf_regs #(
       .NODE_COUNT    (NodeCount),
       .ENABLE_COMPARE(EnableCompare),
@@ -99,6 +110,7 @@ module tb_regs;
       .clk                      (clk),
       .rst_n                    (rst_n),
       .rst_released             (rst_n),
+      .ingress_released         (ingress_released),
       .apb_psel                 (apb_psel),
       .apb_penable              (apb_penable),
       .apb_pwrite               (apb_pwrite),
