@@ -1243,7 +1243,7 @@ class enf_mem_hooks;
         mem.words[world.ring_index] = world.ring_data;
       end
 
-      // The chains are not shifted, so the held pattern stays. The ignored pattern does not
+      // the chains are not shifted, so the held pattern stays. The ignored pattern does not
       // become the one that failed last, so a later segment of it appends again.
       if (mem.stream_ignored && world.ring_index == 0) begin
         if (world.ring_data[26]) world.scan[k].append_invalid(world.ring_data[11:0]);

@@ -13,7 +13,7 @@ module enf_chain_buffer
 
   timeunit 1ps; timeprecision 1ps;
 
-  // One slot per chain position across all chains of a node, indexed from the scan output end.
+  // one slot per chain position across all chains of a node, indexed from the scan output end.
   // Every node is served by one loop, because verilator writes the code of each instance apart.
   logic [ChainCount-1:0] slots[NODE_COUNT][];
   int length[NODE_COUNT];

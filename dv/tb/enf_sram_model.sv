@@ -14,7 +14,7 @@ module enf_sram_model
     output enf_mem_desc_t   [NODE_COUNT-1:0][MemPerNode-1:0]                   mem_desc
 );
 
-  // Every memory is kept in arrays and served by one loop, because verilator writes the code of
+  // every memory is kept in arrays and served by one loop, because verilator writes the code of
   // each instance of a module apart and the bank holds up to 2,048 memories.
   enf_sram_array array[NODE_COUNT][MemPerNode];
   int unsigned generation[NODE_COUNT][MemPerNode] = '{default: '{default: '1}};

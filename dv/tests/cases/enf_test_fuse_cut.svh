@@ -107,7 +107,7 @@ class enf_test_fuse_cut extends enf_test_fuse;
     return env.send(env.make_packet(OP_CTRL, DEST_CONTROLLER, 0, 1'b0, '{32'(code)}));
   endfunction
 
-  // With first_access set, an analyze written through COMMAND in the first APB cycle after the
+  // with first_access set, an analyze written through COMMAND in the first APB cycle after the
   // reset and a CTRL packet taken at edge 7 queue behind the load after reset.
   task after_release(input longint unsigned old_release, input enf_tp_mark mark,
                      input string when);

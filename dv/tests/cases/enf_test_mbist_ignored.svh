@@ -54,7 +54,7 @@ class enf_test_mbist_ignored extends enf_test_mbist_base;
       edge_number += packet.idle_before[i];
   endtask
 
-  // Node STATUS through APB once word index has passed the node, within the gap after it. The
+  // node STATUS through APB once word index has passed the node, within the gap after it. The
   // model has taken the same words by then, and every candidate world must agree.
   task status_after(input enf_tp_mark mark, input enf_packet packet, input int index,
                     input bit stream_error, input bit invalid, input string what);

@@ -5,7 +5,7 @@ class enf_test_regs_reset extends enf_test_ctrl;
     super.new("top_regs_reset", env);
   endfunction
 
-  // The driver queue takes the assertion and the first low cycle at one falling edge, so the
+  // the driver queue takes the assertion and the first low cycle at one falling edge, so the
   // release edge is known once rst_n falls and a transfer can be set up ahead of it.
   task reset_core();
     int unsigned low_cycles = random_range(2, 8);

@@ -453,7 +453,7 @@ class enf_test_ports extends enf_test_ctrl;
     end
   endtask
 
-  // With a release time of 1 the next owner takes the ring while replies of the last one are
+  // with a release time of 1 the next owner takes the ring while replies of the last one are
   // still on it, and every reply must leave on the port of its own source.
   task handover();
     enf_packet axis_packets[$];
@@ -737,7 +737,7 @@ class enf_test_ports extends enf_test_ctrl;
     check(env.tap_fed == fed, $sformatf("%0d TAP words reached the ring after trst_n",
                                         env.tap_fed - fed));
 
-    // Tms is first acted on at the third rising edge of tck after trst_n. The first sequence
+    // tms is first acted on at the third rising edge of tck after trst_n. The first sequence
     // leaves a TAP that acts earlier outside Run-Test/Idle, the second one that acts later.
     env.begin_case("TAP access in the first TCK edges after trst_n");
     start = cycle_count;
