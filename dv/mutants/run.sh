@@ -68,9 +68,17 @@ judge() {
     library=${library#"$build/sim/"}
     folders+=("${library%%/*}")
   done
+  # the precompiled headers are most of an image folder's size, so they are linked, not copied.
+  # a changed header sends the row to a whole rebuild, which removes the links before it compiles,
+  # so the baseline's headers are never written through them.
   for folder in "${folders[@]}"; do
     [ -d "$build/sim/$folder" ] || continue
-    cp -rp "$build/sim/$folder" "$dir/build/sim/$folder"
+    mkdir -p "$dir/build/sim/$folder"
+    find "$build/sim/$folder" -mindepth 1 -maxdepth 1 ! -name '*.gch' -exec cp -rp -t "$dir/build/sim/$folder" {} +
+    for header in "$build/sim/$folder"/*.gch; do
+      [ -e "$header" ] || continue
+      ln "$header" "$dir/build/sim/$folder/" 2> /dev/null || cp -p "$header" "$dir/build/sim/$folder/"
+    done
     # dependency files may name sources relative to the baseline folder
     for depend in $(grep -l '\.\./' "$dir/build/sim/$folder"/*.d 2> /dev/null); do
       rm -f "$depend" "${depend%.d}.o"
@@ -88,7 +96,7 @@ judge() {
     built=$SECONDS
     (cd "$dir" && python3 "$root/dv/run_suite.py" --suite "$suite" --images build/sim \
       --logs logs --only "$test" --timeout "$timeout" --plusargs +core_patterns=build/cores \
-      --results result.tsv) > /dev/null 2>&1
+      --results result.tsv) > "$dir/run.out" 2>&1
     case $(awk -F'\t' '{ print $3 }' "$dir/result.tsv" 2>/dev/null) in
       fail) result="killed" ;;
       pass) result="survived" ;;
@@ -98,6 +106,11 @@ judge() {
     echo "$((built - start)) $((SECONDS - built))" > "$dir/seconds"
   fi
   echo "$result" > "$dir/outcome"
+
+  # the copy of a judged row is removed, so that the rows in flight bound the disk they take
+  if [ -z "${MUTANT_KEEP:-}" ]; then
+    rm -rf "${dir:?}/build" "${dir:?}/rtl"
+  fi
 }
 
 # a surviving row marked equivalent is proved again with eqy, the unchanged file against the
@@ -259,6 +272,7 @@ build_errors=0
 gone=0
 untested=0
 results=$work/results.tsv
+problems=()
 printf 'id\tresult\tbuild_seconds\ttest_seconds\n' > "$results"
 
 while IFS=$'\t' read -r -u 3 id file line old new test status; do
@@ -287,7 +301,21 @@ while IFS=$'\t' read -r -u 3 id file line old new test status; do
   seconds=$(tr ' ' '\t' 2> /dev/null < "$work/$id/seconds" || printf -- '-\t-')
   printf '%s\t%s\t%s\n' "$id" "$result" "$seconds" >> "$results"
   echo "$id $result ($file:$line, ${test:--})"
+  case $result in
+    "build error" | "no result"*) problems+=("$id") ;;
+  esac
 done 3< "$table"
+
+# the last lines of the build or run of each row without a verdict
+for id in "${problems[@]}"; do
+  for log in "$work/$id/build.out" "$work/$id/run.out"; do
+    [ -s "$log" ] || continue
+    tail -n 4 "$log" | sed "s#^#  $id ${log##*/}: #"
+  done
+done
+if [ "${#problems[@]}" -ne 0 ]; then
+  df -h "$build" | sed 's/^/  disk: /'
+fi
 
 echo "mutants: $killed killed, $survived survived, $proved proved equivalent, $waived waived, $untested without a test, $build_errors build errors, $gone lines gone"
 if [ "$build_errors" -ne 0 ] || [ "$gone" -ne 0 ]; then
