@@ -114,7 +114,8 @@ First review
      - high
      - Expected and mask data come from fields of their own in the same
        words, so the example uses 24 bits at div 8.
-     - ``top_efficiency`` in make targets
+     - ``top_scan_example`` (the example configuration with compare on at
+       64 nodes, three patterns) and ``top_efficiency`` in make targets
    * - R10
      - Measuring every target at full size in every build did not fit the CI
        time. The payload run on 48 tiles with real shift arrays took 2.46

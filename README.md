@@ -141,6 +141,10 @@ no layout has been run.
   hour (see Measured results). What remains is the C++ build of the five top-level images,
   each of which compiles the whole class-based testbench again, and the 64-node tests at about
   200 to 330 cycles a second, which start only once the 64-node image is built.
+- Target 2 is measured by `make targets`, not by `make test`. Its 200 patterns are 2.47 million
+  bus cycles, about fifteen minutes at eight nodes and hours at 64, which does not fit the CI
+  time. `make test` runs the same example configuration at 64 nodes for a few patterns
+  (`top_scan_example`) and checks its results, but does not print the payload fraction.
 - No layout has been run, and `make pnr`, `make coverage` and `make formal` do not exist yet,
   although every unit now runs at the top level.
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
