@@ -118,7 +118,9 @@ of every directed test, the testbench reads page 0 of every node through
 unicast STATUS frames, a broadcast summary frame and the controller frame. The
 scan tests read the further pages they need and check the scan interface of
 every node (``scan_si`` per shift, capture pulses and scan enable) against the
-order of shifts and captures in the model.
+order of shifts and captures in the model. A capture sequence that a power-off
+cuts must stop at the first cycle of the partition reset, and when a pulse is
+cut the model takes the chain contents as unknown.
 
 The memory tests read pages 0 and 4 to 15 of the nodes they use, and a summary
 frame, after each case and compare every word with the model. The register

@@ -539,11 +539,13 @@ class enf_model_world;
     return 1'b0;
   endfunction
 
-  // off transitions of node k between its last word and this one
-  function bit went_off(input int k, input longint latch, output bit powered_off);
+  // off transitions of node k between its last word and this one, and the first power-off edge
+  function bit went_off(input int k, input longint latch, output bit powered_off,
+                        output longint power_edge);
     bit off;
     off = 1'b0;
     powered_off = 1'b0;
+    power_edge = -1;
     foreach (ctx.node_events[k].ids[i]) begin
       int id = ctx.node_events[k].ids[i];
       longint effective;
@@ -551,6 +553,7 @@ class enf_model_world;
       effective = ctx.events[id].sampled + (ctx.events[id].is_power ? 2 : 1);
       if (effective > node_time[k] && effective <= latch) begin
         off = 1'b1;
+        if (ctx.events[id].is_power && !powered_off) power_edge = ctx.events[id].sampled;
         if (ctx.events[id].is_power) powered_off = 1'b1;
       end
     end
@@ -954,14 +957,18 @@ class enf_model_world;
       int event_id;
       int available;
       bit powered_off;
+      longint power_edge;
       bit results_lost;
       bit scan_taken;
       latch = cycle + k + 2;
       available = avail_at(k, latch, event_id);
-      if (went_off(k, latch, powered_off)) begin
+      if (went_off(k, latch, powered_off, power_edge)) begin
         if (node_packet[k] != NODE_IDLE) node_packet[k] = NODE_IGNORING;
         enf_mem_hooks::went_off(this, k, powered_off);
-        if (powered_off) reset_partition(k);
+        if (powered_off) begin
+          scan[k].power_cut(power_edge + 1);
+          reset_partition(k);
+        end
       end
       node_time[k] = latch;
       results_lost = lost_at(k, latch);

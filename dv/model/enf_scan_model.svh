@@ -21,6 +21,7 @@ typedef struct {
   longint          earliest;
   longint          latest;
   longint          start;
+  longint          trailer;
   int              settle;
   int              pulses;
   int              spacing;
@@ -375,6 +376,7 @@ class enf_scan_node;
   bit window_shift_held;
   longint last_stream_trailer;
   longint capture_end;
+  longint capture_last_pulse;
 
   enf_scan_event_t events[$];
   longint event_count;
@@ -432,6 +434,7 @@ class enf_scan_node;
     window_shift_held = 1'b0;
     last_stream_trailer = -1000;
     capture_end = -1000;
+    capture_last_pulse = -1000;
   endfunction
 
   function enf_scan_node copy();
@@ -505,6 +508,7 @@ class enf_scan_node;
     other.window_shift_held = window_shift_held;
     other.last_stream_trailer = last_stream_trailer;
     other.capture_end = capture_end;
+    other.capture_last_pulse = capture_last_pulse;
     other.events = events;
     other.event_count = event_count;
     return other;
@@ -521,13 +525,19 @@ class enf_scan_node;
         stream_error != other.stream_error || active != other.active ||
         packet_open != other.packet_open || window_end != other.window_end ||
         last_stream_trailer != other.last_stream_trailer || capture_end != other.capture_end ||
-        event_count != other.event_count) begin
+        capture_last_pulse != other.capture_last_pulse || event_count != other.event_count) begin
       return 1'b0;
     end
     foreach (log_entries[i]) begin
       if (log_entries[i] != other.log_entries[i] || log_shown[i] != other.log_shown[i]) return 1'b0;
     end
     return chain.same_as(other.chain);
+  endfunction
+
+  // Capture pulses from the first cycle of a partition reset on never come. The chains then hold
+  // an unknown part of the capture.
+  function void power_cut(input longint reset_cycle);
+    if (capture_last_pulse >= reset_cycle) chain.forget();
   endfunction
 
   // chains are testbench models, so a reset of the node leaves their contents
@@ -915,6 +925,7 @@ class enf_scan_node;
     last_pulse = start + settle + (pulses - 1) * spacing;
     scan_event.kind = SCAN_EVENT_CAPTURE;
     scan_event.start = start;
+    scan_event.trailer = latch;
     scan_event.settle = settle;
     scan_event.pulses = pulses;
     scan_event.spacing = spacing;
@@ -923,6 +934,7 @@ class enf_scan_node;
     window_end = last_pulse + 2 * settle + 1;
     window_shift_held = 1'b0;
     capture_end = window_end;
+    capture_last_pulse = last_pulse;
     chain.capture(ctx, pulses);
     held_valid = loaded;
     loaded = 1'b0;

@@ -656,23 +656,47 @@ virtual class enf_test_scan_base extends enf_test;
     end
   endfunction
 
+  // First cycle of a partition reset by a power-off inside a capture sequence. A node takes the
+  // trailer up to the cycle before its partition reset.
+  function longint power_cut(input int node, input longint trailer, input longint rise);
+    longint cut = 64'h7fff_ffff_ffff_ffff;
+    foreach (env.model.ctx.node_events[node].ids[i]) begin
+      enf_node_event_t node_event = env.model.ctx.events[env.model.ctx.node_events[node].ids[i]];
+      longint reset_cycle = node_event.sampled + 1;
+      if (node_event.is_power && !node_event.value && reset_cycle >= trailer &&
+          reset_cycle <= rise && reset_cycle < cut) begin
+        cut = reset_cycle;
+      end
+    end
+    return cut;
+  endfunction
+
   function bit check_capture(input int node, input enf_scan_event_t scan_event,
                              input bit final_pass);
     longint start = scan_event.start;
     longint last_pulse = start + scan_event.settle + (scan_event.pulses - 1) * scan_event.spacing;
     longint rise = last_pulse + scan_event.settle + 1;
     longint now = longint'(cycle_count);
+    longint cut;
     int pulses_seen = 0;
+    int pulses_due = 0;
     bit fell = 1'b0;
     bit rose = 1'b0;
     if (!final_pass && now <= rise + 1) return 1'b0;
+
+    // a power-off ends the sequence with the partition outputs low
+    cut = power_cut(node, scan_event.trailer, rise);
+    for (int i = 0; i < scan_event.pulses; i++) begin
+      if (start + scan_event.settle + i * scan_event.spacing < cut) pulses_due++;
+    end
+
     drop_enables(node, start);
     while (enf_chain_pkg::seen[node].size() != 0 && enf_chain_pkg::seen[node][0].cycle <= rise) begin
       enf_chain_pkg::enf_scan_seen_t seen = enf_chain_pkg::seen[node].pop_front();
       case (seen.kind)
         enf_chain_pkg::SEEN_ENABLE: begin
-          if (!seen.value && seen.cycle == start && !fell) fell = 1'b1;
-          else if (seen.value && seen.cycle == rise && fell) rose = 1'b1;
+          if (!seen.value && seen.cycle == start && !fell && start < cut) fell = 1'b1;
+          else if (seen.value && seen.cycle == rise && fell && rise < cut) rose = 1'b1;
           else
             interface_error(node, $sformatf(
                             "scan_en %0b in cycle %0d inside the capture sequence starting in cycle %0d",
@@ -682,7 +706,8 @@ virtual class enf_test_scan_base extends enf_test;
                             ));
         end
         enf_chain_pkg::SEEN_PULSE: begin
-          if (seen.cycle != start + scan_event.settle + pulses_seen * scan_event.spacing) begin
+          if (seen.cycle != start + scan_event.settle + pulses_seen * scan_event.spacing ||
+              pulses_seen >= pulses_due) begin
             interface_error(node, $sformatf(
                             "capture pulse in cycle %0d, expected pulse %0d in cycle %0d",
                             seen.cycle,
@@ -701,15 +726,18 @@ virtual class enf_test_scan_base extends enf_test;
         end
       endcase
     end
-    if (!fell || !rose || pulses_seen != scan_event.pulses) begin
+    if (fell != (start < cut) || rose != (rise < cut) || pulses_seen != pulses_due) begin
       interface_error(node, $sformatf(
-                      "capture from cycle %0d: scan_en fell %0b rose %0b in cycle %0d, %0d of %0d pulses",
+                      "capture from cycle %0d: scan_en fell %0b rose %0b in cycle %0d, %0d of %0d pulses%s",
                       start,
                       fell,
                       rose,
                       rise,
                       pulses_seen,
-                      scan_event.pulses
+                      pulses_due,
+                      cut <= rise ? $sformatf(
+                          ", partition reset from cycle %0d", cut
+                      ) : ""
                       ));
     end else begin
       captures_matched++;
