@@ -83,7 +83,9 @@ First review
      - The prefix carries the unload index. The node holds the index of the
        pattern in its chains with a valid bit and compares only on a match.
        Otherwise it reports the pattern unobserved.
-     - ``top_scan_lost``
+     - ``top_scan_lost`` and ``top_scan_lost_both`` (a stream and its
+       capture refused at the ingress, then both passing a powered-off
+       tile)
    * - R7
      - A burn stopped by a read-back mismatch left a partial record, which
        loaded a wrong row or stopped every later load at its parity error.
@@ -212,4 +214,5 @@ is closed by a rule of Enif-PSN interface specification.
      - The always-on ``results_lost`` bit is set at power-off and reported
        in every status word of the node until it is cleared (section
        Partition power).
-     - ``top_power_cycle_lost`` and ``top_scan_lost``
+     - ``top_power_cycle_lost``, ``top_scan_lost`` and
+       ``top_scan_lost_both``

@@ -515,7 +515,10 @@ The findings of the design review keep their tests in the review tables.
        ``top_mbist_ignored`` (STREAM and CAPTURE packets ignored in a session
        with good and bad trailers, a first segment ignored and its later
        segment after the session, and an ignored CAPTURE cut by a disable,
-       with ``STATUS`` read inside each packet).
+       with ``STATUS`` read inside each packet) and
+       ``top_mbist_ignored_cut`` (ignored STREAM packets cut by a disable
+       and by a power-off before and after the first prefix word, and an
+       ignored CAPTURE cut by a power-off).
      - in make test
    * - MBIST, BIRA and soft repair
      - ``top_mbist_repair`` on the default build and ``nobira_mbist_repair``

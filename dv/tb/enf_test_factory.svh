@@ -73,6 +73,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_scan_lost scan_lost = new(env);
       return scan_lost;
     end
+    "top_scan_lost_both": begin
+      enf_test_scan_lost_both scan_lost_both = new(env);
+      return scan_lost_both;
+    end
     "top_scan_segments": begin
       enf_test_scan_segments scan_segments = new(env);
       return scan_segments;
@@ -181,6 +185,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
     "top_mbist_ignored": begin
       enf_test_mbist_ignored mbist_ignored = new(env);
       return mbist_ignored;
+    end
+    "top_mbist_ignored_cut": begin
+      enf_test_mbist_ignored_cut mbist_ignored_cut = new(env);
+      return mbist_ignored_cut;
     end
     "top_mbist_example": begin
       enf_test_mbist_example mbist_example = new(env, name);

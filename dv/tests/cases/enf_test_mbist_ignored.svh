@@ -190,7 +190,8 @@ class enf_test_mbist_ignored extends enf_test_mbist_base;
           ));
   endtask
 
-  task body();
+  // a scan configuration in force, so that the node reports what it ignores
+  function void configure_node();
     enf_cfg_t cfg;
     cfg = legal_cfg(16'h0);
     cfg.slice.mode = SCAN_LOAD;
@@ -200,6 +201,10 @@ class enf_test_mbist_ignored extends enf_test_mbist_base;
     cfg.chain.chain_length = 16'd4;
     void'(env.send(env.cfg_packet(DEST_UNICAST, Node, 1'b0, cfg), 2));
     env.driver.push_idle(40);
+  endfunction
+
+  task body();
+    configure_node();
 
     // good and bad trailers
     open_session("stream with a good trailer");

@@ -184,10 +184,6 @@ no layout has been run.
 - At the top level the exhaustive allocator's verdict for each memory is printed but not
   asserted. The repair invariant (a repairable result covers every logged fail with free spares
   only, and a flagged memory gets no slot) is asserted there by `enf_repair_invariant.svh`.
-- `top_mbist_ignored` cuts an ignored CAPTURE by a disable, but never cuts an ignored STREAM
-  before its first prefix word, nor either packet by a power-off.
-- `top_scan_lost` drops the stream of a powered-off tile but still sends its capture, so it
-  does not lose both as review finding R6 describes.
 - While MBIST sessions run, only the scheduler pointer of `BIST_STATUS` is compared with the
   model, and a session stopped by a disable before its grant leaves the pointer unchecked. The
   register model raises a node's scheduler request one cycle later than the specification,
