@@ -118,7 +118,9 @@ of every directed test, the testbench reads page 0 of every node through
 unicast STATUS frames, a broadcast summary frame and the controller frame. The
 scan tests read the further pages they need and check the scan interface of
 every node (``scan_si`` per shift, capture pulses and scan enable) against the
-order of shifts and captures in the model.
+order of shifts and captures in the model. A capture sequence that a power-off
+cuts must stop at the first cycle of the partition reset, and when a pulse is
+cut the model takes the chain contents as unknown.
 
 The memory tests read pages 0 and 4 to 15 of the nodes they use, and a summary
 frame, after each case and compare every word with the model. The register
@@ -513,7 +515,10 @@ The findings of the design review keep their tests in the review tables.
        ``top_mbist_ignored`` (STREAM and CAPTURE packets ignored in a session
        with good and bad trailers, a first segment ignored and its later
        segment after the session, and an ignored CAPTURE cut by a disable,
-       with ``STATUS`` read inside each packet).
+       with ``STATUS`` read inside each packet) and
+       ``top_mbist_ignored_cut`` (ignored STREAM packets cut by a disable
+       and by a power-off before and after the first prefix word, and an
+       ignored CAPTURE cut by a power-off).
      - in make test
    * - MBIST, BIRA and soft repair
      - ``top_mbist_repair`` on the default build and ``nobira_mbist_repair``
