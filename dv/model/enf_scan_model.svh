@@ -534,7 +534,7 @@ class enf_scan_node;
     return chain.same_as(other.chain);
   endfunction
 
-  // Capture pulses from the first cycle of a partition reset on never come. The chains then hold
+  // capture pulses from the first cycle of a partition reset on never come. The chains then hold
   // an unknown part of the capture.
   function void power_cut(input longint reset_cycle);
     if (capture_last_pulse >= reset_cycle) chain.forget();

@@ -1,11 +1,9 @@
-// STREAM and CAPTURE packets that an MBIST session makes the node ignore, cut by a disable or a
-// power-off before and after the first prefix word
 class enf_test_mbist_ignored_cut extends enf_test_mbist_ignored;
   function new(input enf_env env);
     super.new(env, "top_mbist_ignored_cut");
   endfunction
 
-  // The first kept_words words reach the node in the session, then the node goes away and the
+  // the first kept_words words reach the node in the session, then the node goes away and the
   // rest of the packet passes it. Both the disable and the power-off stop the session.
   task cut(input enf_packet packet, input int kept_words, input bit power_off,
            input logic [PatternIdWidth-1:0] appended[$], input string what);

@@ -656,7 +656,7 @@ virtual class enf_test_scan_base extends enf_test;
     end
   endfunction
 
-  // First cycle of a partition reset by a power-off inside a capture sequence. A node takes the
+  // first cycle of a partition reset by a power-off inside a capture sequence. A node takes the
   // trailer up to the cycle before its partition reset.
   function longint power_cut(input int node, input longint trailer, input longint rise);
     longint cut = 64'h7fff_ffff_ffff_ffff;

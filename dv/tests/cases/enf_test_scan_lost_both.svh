@@ -1,5 +1,3 @@
-// A stream and its capture that never reach the tiles, first by two header errors and then by a
-// power cycle of the faulty tile, in one compare run to the tile group
 class enf_test_scan_lost_both extends enf_test_scan_base;
   localparam int FirstIndex = 599;
   localparam int PatternCount = 13;
@@ -34,8 +32,8 @@ class enf_test_scan_lost_both extends enf_test_scan_base;
     return env.make_packet(OP_CAPTURE, DEST_GROUP, Group, 1'b0, payload);
   endfunction
 
-  // Compare results that the sent expected data would give against the response left in the
-  // chains. The case can show false fails only where they differ.
+  // compare results that the sent expected data would give against the response left in the
+  // chains. the case can show false fails only where they differ.
   function int stale_differences(input int chain_entry, input bit faulty,
                                  input logic [63:0] masks[$]);
     enf_core_patterns table_ = tiles.patterns;
@@ -86,8 +84,8 @@ class enf_test_scan_lost_both extends enf_test_scan_base;
         expect_log(fails, FirstIndex + k - 1, 1'b0);
       end
 
-      // At the faulty tile this power-off resets the partition in the cycle in which scan_en of
-      // the previous capture would rise.
+      // at the faulty tile this power-off resets the partition in the cycle in which scan_en of
+      // the previous capture would rise
       if (k == PowerK) begin
         env.driver.push_power(fault_node, 1'b0);
         env.driver.push_idle(8);

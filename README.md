@@ -188,6 +188,10 @@ no layout has been run.
 - At the top level the exhaustive allocator's verdict for each memory is printed but not
   asserted. The repair invariant (a repairable result covers every logged fail with free spares
   only, and a flagged memory gets no slot) is asserted there by `enf_repair_invariant.svh`.
+- A pattern whose unload was carried by a STREAM that the ingress refused is named in no node
+  list. The next STREAM reports the lost pattern unobserved, and the one before it shows only in
+  the ingress header-error count and last-error header (`top_scan_lost_both`), so the tester must
+  take it as lost from the refused STREAM.
 - While MBIST sessions run, only the scheduler pointer of `BIST_STATUS` is compared with the
   model, and a session stopped by a disable before its grant leaves the pointer unchecked. The
   register model raises a node's scheduler request one cycle later than the specification,
