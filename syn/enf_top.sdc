@@ -4,9 +4,9 @@ current_design enf_top
 create_clock -name clk -period 2604 [get_ports clk]
 create_clock -name tck -period 20000 [get_ports tck]
 
-# tck and clk are unrelated, and every crossing passes the synchronizer wrapper or the
-# gray-coded fifo pointers
-set_clock_groups -asynchronous -group {clk} -group {tck}
+# tck and clk are unrelated. They are not declared asynchronous as a group, because that would
+# override the maximum delays of the tap crossings, so each crossing is constrained on its own, and
+# one left out is timed as a synchronous path, which fails make synth with a timer warning.
 
 set tck_inputs [get_ports {tms tdi}]
 set tck_outputs [get_ports {tdo tdo_en}]
@@ -51,3 +51,26 @@ set_input_delay -clock clk -min $port_delay_min $async_inputs
 # both resets assert asynchronously and are released through the reset synchronizer wrapper, and
 # node_power_on passes two synchronizer flops in its node, so no path from these ports is timed
 set_false_path -from $async_inputs
+
+# tap crossings
+set crossing_delay [expr {min([get_property [get_clocks clk] period],
+  [get_property [get_clocks tck] period])}]
+set tap_fifo u_tap_bridge.u_fifo
+set pointer_sync_inputs [get_cells [list $tap_fifo.u_write_pointer_sync.stage_q* \
+  $tap_fifo.u_read_pointer_sync.stage_q*]]
+set fifo_entries [get_cells $tap_fifo.entry_q*]
+set flag_sync_inputs [get_cells {u_tap_bridge.u_status_sync.stage_q*
+  u_tap_bridge.u_tck_reset_core_sync.stage_q*}]
+
+# the gray pointer bits are held to the smaller period so that two successive steps of a pointer
+# cannot pass each other on the way to its synchronizer. A fifo word gets the same bound, because
+# its read waits for the pointer that follows it. OpenSTA has no -datapath_only, so the hold check
+# between the two clocks is removed by a false path of its own.
+set_max_delay -ignore_clock_latency $crossing_delay -to $pointer_sync_inputs
+set_max_delay -ignore_clock_latency $crossing_delay -from $fifo_entries -to [get_clocks clk]
+set_false_path -hold -to $pointer_sync_inputs
+set_false_path -hold -from $fifo_entries -to [get_clocks clk]
+
+# the owner, core reset and tap reset flags are independent single bits, each read only after its
+# synchronizer, so their delay is not bounded
+set_false_path -to $flag_sync_inputs

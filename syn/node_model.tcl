@@ -7,6 +7,10 @@ link_design enf_node
 # the node is timed on its own for its internal paths, and its port timing goes into a model
 # that the top uses for each of its ring positions
 create_clock -name clk -period $::env(CLOCK_PERIOD) [get_ports clk]
+
+# the node reset comes from the reset synchronizer at the top and node_power_on passes two
+# synchronizer flops, so neither port starts a timed path. Recovery and removal are left to the
+# layout, which builds the reset tree.
 set_false_path -from [get_ports {rst_n node_power_on}]
 set_false_path -to [get_pins -hierarchical -quiet */RESETN]
 set_false_path -to [get_pins -hierarchical -quiet */SETN]

@@ -31,6 +31,22 @@ foreach clock {clk tck} {
   puts "clock $clock wns $worst tns $total failing_endpoints [llength $paths]"
 }
 
+# the tap crossings under a maximum delay form a path group of their own
+set crossing_group [list {path delay}]
+set paths [find_timing_paths -path_group $crossing_group -path_delay max -sort_by_slack \
+  -group_path_count 100000 -endpoint_path_count 1]
+if {![llength $paths]} {
+  error "no timed path under a maximum delay"
+}
+set failing 0
+foreach path $paths {
+  if {[get_property $path slack] < 0} {
+    incr failing
+  }
+}
+set worst [get_property [lindex $paths 0] slack]
+puts "crossing wns $worst endpoints [llength $paths] failing_endpoints $failing"
+
 puts "section paths"
 report_checks -path_delay max -group_path_count 20 -format end
 report_checks -path_delay max -group_path_count 3 -digits 0

@@ -100,6 +100,10 @@ for clock in clk tck; do
     exit 1
   fi
 done
+if ! grep -q -E '^crossing wns ' "$report"; then
+  echo "synth: FAILED, no slack line for the tap crossings"
+  exit 1
+fi
 if ! grep -q -E '^node clk wns ' "$work/node_timing.log"; then
   echo "synth: FAILED, no slack line for the node"
   exit 1
@@ -123,11 +127,12 @@ awk -v n="$node_count" -v node="$node_cells" -v top="$top_cells" \
 awk -v n="$node_count" -v node="$node_area" -v top="$top_area" \
   'BEGIN { printf "area %.0f um2 (%d nodes of %.1f um2, head and tail %.1f um2)\n", n * node + top, n, node, top }'
 grep -E '^node clk wns ' "$work/node_timing.log"
-grep -E '^clock ' "$report"
+grep -E '^(clock|crossing) ' "$report"
 echo "node paths"
 sed -n '/^section paths/,/^Startpoint/p' "$work/node_timing.log" | grep -E '\((MET|VIOLATED)\)' | head -n 10
-echo "top paths"
-sed -n '/^section paths/,/^Startpoint/p' "$report" | grep -E '\((MET|VIOLATED)\)' | head -n 20
+echo "top paths, worst of each group"
+sed -n '/^section paths/,/^Startpoint/p' "$report" | grep -E ' group |\((MET|VIOLATED)\)' |
+  awk '/ group / { print; shown = 0; next } shown < 5 { print; shown++ }'
 echo "synth: reports in $work/node_timing.log and $report"
 if grep -q -E 'failing_endpoints [1-9]' "$work/node_timing.log" "$report"; then
   echo "synth: FAILED, setup slack is negative"
