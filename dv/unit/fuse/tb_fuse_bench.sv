@@ -434,18 +434,24 @@ module tb_fuse_bench
     end
   end
 
-  // last cycle with a grant and the first start after it
+  // last cycle with a grant and the first start after it. a start shows at the status port as
+  // the rise of busy in the next cycle, and the run-time loads tie that rise to the start that
+  // FUSE_LOAD_CYCLES counts from.
   longint unsigned last_grant_cycle;
   longint unsigned first_start_cycle;
+  bit              busy_before;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      busy_before <= fuse_regs_status[StatusBusy];
       if (sched_fuse_active) begin
         last_grant_cycle  <= cycle;
         first_start_cycle <= 0;
-      end else if (u_dut.queue_dist_start && first_start_cycle == 0) begin
-        first_start_cycle <= cycle;
+      end else if (fuse_regs_status[StatusBusy] && !busy_before && first_start_cycle == 0) begin
+        first_start_cycle <= cycle - 1;
       end
+    end else begin
+      busy_before <= 1'b0;
     end
   end
 
@@ -1570,6 +1576,7 @@ module tb_fuse_bench
       check_load_status(walk, what);
       expect_equal(walk.merges.size() != 0, 1, {what, " has merges"});
       check_load_cycles(last_grant_cycle + 9, walk.merges.size(), what);
+      expect_equal(first_start_cycle - last_grant_cycle, 9, {what, " busy after the last grant"});
     end
     fuse_latency = 0;
   endtask
