@@ -327,7 +327,9 @@ own, with a reference written from the specification.
        load that ``FUSE_LOAD_CYCLES`` counts from the start to the end given
        by the specification, that ``load_done`` and the register change
        together, and that the load never ends before its last merge answer
-       and ends with it when the walk finished first.
+       and ends with it when the walk finished first. A command that waits
+       behind a grant must start nine cycles after the last grant, which the
+       bench reads from the rise of busy in the cycle after the start.
      - ``fuse_random`` (40 images, 20 cut burns), ``fuse_long`` (400
        images, 200 cut burns) and ``fuse_target4``
    * - ``unit_sched``

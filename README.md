@@ -119,17 +119,23 @@ for ASAP7 (slang front end, `-noabc`), once for `enf_node` and once for the top 
 a black box, because 64 flattened nodes are too large to time in one piece. OpenSTA times the
 node alone for its internal paths and writes a timing model of its ports, and then times the top
 with that model in every ring position, at the slow corner with `syn/enf_top.sdc` (`clk` at
-384 MHz, `tck` at 50 MHz). The step fails on a timer warning other than the library's own, a
-clock without a timed path, an unclocked register, a combinational loop or a failing endpoint.
-The last run, on this version's RTL, took 12 minutes and printed:
+384 MHz, `tck` at 50 MHz). The gray pointers of the TAP FIFO into their synchronizers, and the
+FIFO words into the read register, are held to a maximum delay of one core period, the smaller
+of the two, with no hold check between the clocks. The flags that cross through single-bit
+synchronizers are false paths, and any other path between `clk` and `tck` is timed as a
+synchronous one. The step fails on a timer warning other than the library's own, a clock
+without a timed path, an unclocked register, a combinational loop, or a failing endpoint in a
+clock or among the TAP crossings. The last run, on this version's RTL, took 11 minutes and
+printed:
 
 | Figure | Value |
 | --- | --- |
-| Cells | 8,969,520 (64 nodes of 139,557, head and tail 37,936) |
-| Area | 1,156,220 um2 (64 nodes of 17,977.7 um2, head and tail 5,644.3 um2) |
-| Node, worst setup slack | +1,045 ps (BIRA test register of lane 2), no failing endpoint |
-| `clk`, worst setup slack | +555 ps (into the scheduler's lane count), no failing endpoint |
+| Cells | 8,969,453 (64 nodes of 139,557, head and tail 37,869) |
+| Area | 1,156,219 um2 (64 nodes of 17,977.7 um2, head and tail 5,643.8 um2) |
+| Node, worst setup slack | +1,045 ps (BIRA allocator snapshot of lane 2), no failing endpoint |
+| `clk`, worst setup slack | +630 ps (into the scheduler's lane count), no failing endpoint |
 | `tck`, worst setup slack | +5,911 ps, no failing endpoint |
+| TAP crossings, worst slack against the maximum delay | +2,271 ps (a FIFO word into the read register), 41 endpoints, none failing |
 
 The total negative slack of every clock is zero. Hold timing is not checked in synthesis, and
 no layout has been run.
@@ -173,10 +179,8 @@ no layout has been run.
 - A `CFG_COMMIT` through the node window is not tested at the top level, because the reference
   model takes configurations from CFG packets only, and node interrupt bit 7 from a session
   stopped by a disable is not read through `IRQ_STATUS` at the top level.
-- `syn/enf_top.sdc` declares `clk` and `tck` asynchronous and sets no maximum delay on the gray
-  pointers of the TAP FIFO, so their skew is not bounded when a layout is made. The ingress
-  credit counter stops at 96, so a credit returned while it is full is caught only by the
-  bound checker.
+- The ingress credit counter stops at 96, so a credit returned while it is full is caught only
+  by the bound checker.
 - The reference model resets a powered-off partition only when the next ring word passes that
   node, so register reads in between would see stale status bits 17 and 18. The tests send a
   status frame after each power cycle. The model does not take register `ACTION` or
@@ -197,8 +201,6 @@ no layout has been run.
   disable that comes after the last memory's end, before the test reads the node, as a stop.
   The tests avoid that timing.
 - The BIRA's failed-spare rule and its checker assume two spares of each kind.
-- The fuse testbench reads the distributor's internal start pulse to check that a command starts
-  nine cycles after the last grant, instead of taking that cycle from the ports.
 - `top_axis_throughput` runs at eight nodes. At 64 nodes the absence of a credit stall follows
   from 96 credits against at most 71 words in flight and has not been measured.
 - In simulation a reset net that starts low has no falling edge, so its flops reset only at their
