@@ -14,9 +14,16 @@ module enf_fifo_sync_checker #(
     input logic [CountWidth-1:0] count
 );
 
-  logic reset_seen;
-  logic push_fire;
-  logic pop_fire;
+  localparam logic [CountWidth-1:0] FullLevel = CountWidth'(DEPTH);
+
+  logic                             reset_seen;
+  logic                             push_fire;
+  logic                             pop_fire;
+  logic                             settled_q;
+  logic [     DEPTH-1:0][WIDTH-1:0] shadow_q;
+  logic [     DEPTH-1:0][WIDTH-1:0] shadow_d;
+  logic [CountWidth-1:0]            shadow_level_q;
+  logic [CountWidth-1:0]            shadow_level_d;
 
   enf_first_reset_monitor u_first_reset_monitor (
       .clk       (clk),
@@ -26,6 +33,34 @@ module enf_fifo_sync_checker #(
 
   assign push_fire = push_valid && push_ready;
   assign pop_fire  = pop_valid && pop_ready;
+
+  // shadow queue, shifted on every pop
+  always_comb begin
+    shadow_d = shadow_q;
+    shadow_level_d = shadow_level_q;
+    if (pop_fire) begin
+      for (int unsigned index = 0; index < DEPTH - 1; index++) begin
+        shadow_d[index] = shadow_q[index+1];
+      end
+      shadow_level_d = shadow_level_d - 1'b1;
+    end
+    if (push_fire && shadow_level_d < FullLevel) begin
+      shadow_d[shadow_level_d] = push_data;
+      shadow_level_d = shadow_level_d + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q      <= 1'b0;
+      shadow_q       <= '0;
+      shadow_level_q <= '0;
+    end else begin
+      settled_q      <= 1'b1;
+      shadow_q       <= shadow_d;
+      shadow_level_q <= shadow_level_d;
+    end
+  end
 
   default clocking @(posedge clk);
   endclocking
@@ -51,6 +86,17 @@ module enf_fifo_sync_checker #(
 
   a_count_step :
   assert property (32'(count) == 32'($past(count)) + 32'($past(push_fire)) - 32'($past(pop_fire)));
+
+  // nothing lost, duplicated or reordered
+  a_level_tracks :
+  assert property (count == shadow_level_q);
+
+  a_pop_order :
+  assert property (pop_valid |-> pop_data == shadow_q[0]);
+
+  // from the first edge after reset every free entry takes a push
+  a_ready_below_full :
+  assert property (settled_q && count != FullLevel |-> push_ready);
 
   // handshake stability
   a_push_hold :

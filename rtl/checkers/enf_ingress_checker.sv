@@ -15,14 +15,20 @@ module enf_ingress_checker
     input logic ingress_axis_ready,
     input logic axis_ingress_credit,
 
+    input logic       [CounterWidth-1:0] regs_ingress_release_time,
+    input logic                          regs_ingress_lock_valid,
+    input enf_owner_e                    regs_ingress_lock_owner,
+
     input enf_ring_word_t ingress_ring_word,
     input enf_owner_e     ingress_regs_owner,
     input logic           ingress_fuse_command_valid,
 
     input enf_owner_e                          owner_current,
     input enf_ingress_port_t                   frame_check_word_q,
+    input logic                                frame_owner_busy,
     input logic                                frame_owner_spend,
-    input logic              [CreditWidth-1:0] credit_count
+    input logic              [CreditWidth-1:0] credit_count,
+    input logic                                credit_spend_q
 );
 
   // the checker samples the reset synchronously in disable iff, the design resets asynchronously
@@ -43,6 +49,16 @@ module enf_ingress_checker
   logic                          test_port_accept;
   logic                          reset_seen;
   logic                          checking;
+
+  enf_owner_e                    grant_expected;
+  enf_owner_e                    grant_expected_q;
+  enf_owner_e                    owner_previous_q;
+  logic                          source_idle;
+  logic        [ CounterWidth:0] idle_run_q;
+  logic        [ CounterWidth:0] release_threshold;
+  logic                          release_due;
+  logic                          release_due_q;
+  logic                          abort_due_q;
 
   enf_first_reset_monitor u_first_reset_monitor (
       .clk       (clk),
@@ -83,6 +99,68 @@ module enf_ingress_checker
   a_tap_abort_release :
   assert property (@(posedge clk) disable iff (!checking)
       ingress_regs_owner == OWNER_TAP && tap_ingress_abort |=> ingress_regs_owner == OWNER_NONE);
+
+  // grant by priority under the lock
+  always_comb begin
+    grant_expected = OWNER_NONE;
+    if (tp_in_valid &&
+        (!regs_ingress_lock_valid || regs_ingress_lock_owner == OWNER_TEST_PORT)) begin
+      grant_expected = OWNER_TEST_PORT;
+    end else if (tap_ingress_valid && !tap_ingress_abort &&
+        (!regs_ingress_lock_valid || regs_ingress_lock_owner == OWNER_TAP)) begin
+      grant_expected = OWNER_TAP;
+    end else if (ENABLE_AXIS && axis_ingress_valid &&
+        (!regs_ingress_lock_valid || regs_ingress_lock_owner == OWNER_AXIS)) begin
+      grant_expected = OWNER_AXIS;
+    end
+  end
+
+  // idle run of the owner outside a packet, a release time of 0 acts as 1
+  always_comb begin
+    unique case (ingress_regs_owner)
+      OWNER_TEST_PORT: source_idle = !tp_in_valid;
+      OWNER_TAP:       source_idle = !tap_ingress_valid;
+      OWNER_AXIS:      source_idle = !axis_ingress_valid;
+      default:         source_idle = 1'b0;
+    endcase
+  end
+
+  assign release_threshold = (regs_ingress_release_time == '0) ? (CounterWidth + 1)'(1) :
+      {1'b0, regs_ingress_release_time};
+  assign release_due = source_idle && !frame_owner_busy && idle_run_q + 1'b1 >= release_threshold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_run_q       <= '0;
+      owner_previous_q <= OWNER_NONE;
+      grant_expected_q <= OWNER_NONE;
+      release_due_q    <= 1'b0;
+      abort_due_q      <= 1'b0;
+    end else begin
+      if (source_idle && !frame_owner_busy && !release_due) begin
+        idle_run_q <= (idle_run_q == '1) ? idle_run_q : idle_run_q + 1'b1;
+      end else begin
+        idle_run_q <= '0;
+      end
+      owner_previous_q <= ingress_regs_owner;
+      grant_expected_q <= grant_expected;
+      release_due_q    <= ingress_regs_owner != OWNER_NONE && release_due;
+      abort_due_q      <= ingress_regs_owner == OWNER_TAP && tap_ingress_abort;
+    end
+  end
+
+  a_grant_order :
+  assert property (@(posedge clk) disable iff (!checking)
+      owner_previous_q == OWNER_NONE |-> ingress_regs_owner == grant_expected_q);
+
+  a_release_after_idle :
+  assert property (@(posedge clk) disable iff (!checking)
+      release_due_q |-> ingress_regs_owner == OWNER_NONE);
+
+  a_owner_kept :
+  assert property (@(posedge clk) disable iff (!checking)
+      owner_previous_q != OWNER_NONE && !release_due_q && !abort_due_q |->
+      ingress_regs_owner == owner_previous_q);
 
   if (!ENABLE_AXIS) begin : g_axis_disabled
     a_axis_disabled :
@@ -208,6 +286,11 @@ module enf_ingress_checker
   a_credit_spend :
   assert property (@(posedge clk) disable iff (!checking) frame_owner_spend |-> credit_count != '0);
 
+  // the spend of the cycle before is not yet taken from the count
+  a_credit_effective :
+  assert property (@(posedge clk) disable iff (!checking)
+      frame_owner_spend |-> credit_count != CreditWidth'(credit_spend_q));
+
   // the egress returns no credit it was not given
   a_credit_return :
   assert property (@(posedge clk) disable iff (!checking)
@@ -231,11 +314,16 @@ bind enf_ingress enf_ingress_checker #(
     .axis_ingress_valid        (axis_ingress_word.valid),
     .ingress_axis_ready        (ingress_axis_ready),
     .axis_ingress_credit       (axis_ingress_credit),
+    .regs_ingress_release_time (regs_ingress_release_time),
+    .regs_ingress_lock_valid   (regs_ingress_lock_valid),
+    .regs_ingress_lock_owner   (regs_ingress_lock_owner),
     .ingress_ring_word         (ingress_ring_word),
     .ingress_regs_owner        (ingress_regs_owner),
     .ingress_fuse_command_valid(ingress_fuse_command.valid),
     .owner_current             (owner_current),
     .frame_check_word_q        (frame_check_word_q),
+    .frame_owner_busy          (frame_owner_busy),
     .frame_owner_spend         (frame_owner_spend),
-    .credit_count              (u_owner.credit_count_q)
+    .credit_count              (u_owner.credit_count_q),
+    .credit_spend_q            (u_owner.credit_spend_q)
 );

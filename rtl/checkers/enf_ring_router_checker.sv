@@ -147,6 +147,10 @@ module enf_ring_router_checker
     end
   end
 
+  // sampled one edge later, so the hop register has seen the reset even if it was low from time zero
+  a_quiet_in_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !ring_out_word.valid);
+
   // hop latency and word count
   a_hop_sideband :
   assert property (running_q |->
