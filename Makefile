@@ -344,6 +344,37 @@ targets: $(SIM_DIR)/top_default/sim $(SIM_DIR)/top_small/sim $(CORE_PATTERNS)
 mutants:
 	@BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh dv/mutants/mutants.tsv
 
+# formal
+# every sby file in dv/formal proves one property set on its own harness, and each of its tasks
+# runs as a job of this make. a task passes only when sby writes PASS to its status file, so a
+# failed, undecided, timed-out or missing proof fails the target.
+SBY ?= sby
+FORMAL_DIR := dv/formal
+FORMAL_TIMEOUT ?= 600
+FORMAL_SETS := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
+formal_tasks = $(shell awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $$1}' \
+  $(FORMAL_DIR)/$(1).sby)
+FORMAL_TARGETS := $(foreach set,$(FORMAL_SETS),$(addprefix formal-$(set).,$(call formal_tasks,$(set))))
+.PHONY: formal $(FORMAL_TARGETS)
+
+formal: $(FORMAL_TARGETS)
+	@if [ -z "$(FORMAL_TARGETS)" ]; then echo "formal: no sby task found in $(FORMAL_DIR) FAILED"; exit 1; fi
+	@echo "formal: $(words $(FORMAL_TARGETS)) tasks passed"
+
+$(FORMAL_TARGETS): formal-%:
+	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal/$*
+	@work=$(abspath $(BUILD)/formal/$*); \
+	(cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$work $(basename $*).sby \
+	  $(patsubst .%,%,$(suffix $*))) > $$work.log 2>&1; \
+	status=$$(awk '{print $$1; exit}' $$work/status 2> /dev/null); \
+	if [ "$$status" != PASS ]; then \
+	  grep -E 'failed assertion|unreached cover|ERROR|Unknown|error:' $$work.log | head -n 10; \
+	  echo "formal $*: FAILED ($${status:-no result}), log in $(BUILD)/formal/$*.log"; \
+	  exit 1; \
+	fi; \
+	echo "formal $*: passed ($$(sed -n 's/.*engine_0 (\(.*\)) returned.*/\1/p' $$work.log | head -n 1))"
+
 # full-size default build through the flow's synthesis, timed at the slow corner, outside ci
 synth:
 	@bash syn/synth.sh $(BUILD)/syn

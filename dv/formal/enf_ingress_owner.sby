@@ -1,0 +1,24 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 8
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang enf_pkg.sv enf_ingress_pkg.sv enf_ingress_header.sv enf_ingress_owner.sv enf_ingress_frame.sv enf_ingress_owner_formal.sv --top enf_ingress_owner_formal
+prep -top enf_ingress_owner_formal
+
+[files]
+../../rtl/enf_pkg.sv
+../../rtl/enf_ingress_pkg.sv
+../../rtl/enf_ingress_header.sv
+../../rtl/enf_ingress_owner.sv
+../../rtl/enf_ingress_frame.sv
+enf_ingress_owner_formal.sv

@@ -1,0 +1,23 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 12
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang enf_pkg.sv enf_sync.sv enf_reset_sync.sv enf_ring_router.sv enf_ring_router_formal.sv --top enf_ring_router_formal
+prep -top enf_ring_router_formal
+
+[files]
+../../rtl/enf_pkg.sv
+../../rtl/enf_sync.sv
+../../rtl/enf_reset_sync.sv
+../../rtl/enf_ring_router.sv
+enf_ring_router_formal.sv
