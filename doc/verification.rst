@@ -353,6 +353,109 @@ own, with a reference written from the specification.
        port.
      - ``axis_random``
 
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on five property sets. Each set is a harness
+module in ``dv/formal`` around one unit, with its own sby file. The harness
+holds a reference of the unit written from the specification, starts every
+trace in reset, drives every input freely afterwards and allows a further
+reset in any cycle. Every proof uses the ``abc pdr`` engine and is unbounded.
+The cover task of each set must reach every cover statement of its harness
+within the depth given in the table, with ``smtbmc yices``, which shows that
+the assumptions leave the properties something to check. A task passes only
+when sby reports PASS, so a failed, undecided or timed-out proof fails the
+target. Each proof was seen to fail on a copy of its unit with an off-by-one
+fault. The eleven tasks take about 30 seconds as two jobs (``make -j2
+formal``).
+
+Yosys reads the RTL through ``read_slang`` and proves immediate assertions
+only. Every harness property ``f_<name>`` is therefore an immediate assertion,
+and the same property runs in every simulation as the concurrent assertion
+``a_<name>`` of the bound checker given in the table. Only the cycle in which
+a reset is checked can differ, because the proof sees the asynchronous reset
+in its own cycle and a checker may sample it one edge later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 36 20
+
+   * - Unit and size
+     - Assumptions
+     - Properties
+     - Checker
+   * - ``enf_fifo_sync`` at ``DEPTH`` 3 and 4 and ``WIDTH`` 2, cover depth
+       12 at ``DEPTH`` 3
+     - None
+     - Words leave in the order they entered, none lost or duplicated
+       (``pop_order``, ``level_tracks``), the level stays in range and
+       ``pop_valid`` follows it (``count_range``,
+       ``pop_valid_when_filled``), no push while full (``no_push_when_full``,
+       ``push_below_full``), every free entry takes a push from the first edge
+       after reset (``ready_below_full``), and both sides are closed in reset
+       (``closed_in_reset``).
+     - ``enf_fifo_sync_checker``
+   * - ``enf_cmd_queue`` as built, four entries, cover depth 24
+     - None
+     - Commands start in arrival order and one at a time (``start_in_order``,
+       ``one_running``), the level counts exactly the waiting commands
+       (``level_tracks``, ``level_range``, ``hold_when_queued``), every
+       refused command is counted (``overflow_counted``), no command starts
+       within eight cycles of a grant (``start_without_session``,
+       ``start_after_settle``), and a command that waits behind no running
+       command starts in the ninth cycle after the last grant
+       (``start_within_settle``).
+     - ``enf_cmd_queue_checker``
+   * - ``enf_ingress_owner`` with ``enf_ingress_frame``, ``NODE_COUNT`` 8,
+       96 credits, cover depth 8
+     - ``rst_released`` equals the ingress reset, as the reset synchronizer
+       gives it. The egress returns a credit only for a word in flight.
+     - At most one port transfers (``one_owner``), the owner changes only
+       through none (``owner_handover``), only the owner or a port being
+       granted is ready (``tap_ready_owner``, ``axis_ready_owner``), a grant
+       follows the priority and the lock (``grant_order``), the owner is
+       released after ``RELEASE_TIME`` idle cycles outside a packet and not
+       before (``release_after_idle``, ``owner_kept``) or at a TAP abort
+       (``tap_abort_release``), nothing is ready in reset (``reset_ready``),
+       a spend always finds a credit (``credit_spend``,
+       ``credit_effective``), and the credits at the ingress plus the words
+       in flight stay 96 (``credit_count``). The TAP bridge owner has its
+       word taken in the cycle it is offered (``tap_owner_takes_word``).
+     - ``enf_ingress_checker``, and ``enf_top_checker`` for
+       ``credit_count`` and ``tap_owner_takes_word``
+   * - ``enf_ring_router`` for any node number, cover depth 12
+     - The node number is constant. The ring input carries whole packets
+       (the checker's ``a_in_*`` assertions).
+     - Every word leaves exactly one cycle after it entered with its valid,
+       kind, source and trailer flags (``hop_sideband``), its data changes
+       only in the status words of this node and under the return mask of a
+       matched STREAM packet (``hop_data``), nothing leaves in reset
+       (``quiet_in_reset``), and the partition receives only words of the
+       ring, while the node is available and from a header it accepted
+       (``delivery_same_word``, ``bypass_no_delivery``,
+       ``delivery_from_header``).
+     - ``enf_ring_router_checker``
+   * - ``enf_ctrl_stop`` for any node number, cover depth 4
+     - The node number is constant.
+     - One word leaves for every word in, one cycle later, with its
+       requester, operation, node and address (``word_kept``,
+       ``fields_kept``), the registers see exactly the accesses to this node
+       and the broadcasts (``access_at_hit``), the response and error are set
+       only there and are never cleared (``response_at_hit``,
+       ``hit_responds``, ``response_kept``, ``error_at_hit``,
+       ``error_kept``, ``error_joined``), and the data changes only for a
+       read, to the register value (``data_kept``, ``read_data``).
+     - ``enf_ctrl_stop_checker``
+
+The ring as a whole is not proved. Its latency of k+3 cycles to node k and
+the absence of lost or duplicated packets follow from the hop properties and
+are measured by the per-hop monitors and ``top_latency``. That a matched node
+that stays available receives every word of its packet is not proved. The
+credit loop is proved at the ingress with the egress as an assumption, and
+the egress FIFO of 96 words is not proved at its shipped depth. The TAP
+bridge FIFO crosses two clocks and is not proved, nor are the scan host, the
+MBIST engine, the BIRA, the fuse distributor and the register block.
+
 Cover points and tests
 ======================
 
@@ -617,3 +720,8 @@ The findings of the design review keep their tests in the review tables.
    * - Reference model
      - ``model_selftest``.
      - in make test
+   * - Order, ownership, progress and the router hop, proved
+     - Five property sets on the synchronous FIFO, the repair command queue,
+       the ingress ownership and credits, the ring router and the
+       control-ring stop (see Formal proofs).
+     - in make formal

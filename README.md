@@ -77,7 +77,10 @@ runs the tests that need the full ring: targets 1 and 4, the requirements' scan 
 examples and one random run. `make mutants` applies each row of `dv/mutants/mutants.tsv` to a
 copy of the RTL, runs the row's test against it, and proves rows marked equivalent again with
 eqy. `make targets` runs the target-2 measurement, which is kept out of `make test` for its run
-time. `make synth` runs outside CI (see Synthesis).
+time. `make formal` proves five property sets with SymbiYosys, on the synchronous FIFO, the
+repair command queue, the ingress ownership and credits, the ring router and the control-ring
+stop, each also checked in simulation by its bound checker (Enif-PSN verification plan,
+section Formal proofs). `make synth` runs outside CI (see Synthesis).
 
 The top-level images link `enf_node` as a library that Verilator builds once per pair of node
 parameters, because Verilator writes separate code for every instance of a large module and 64
@@ -141,8 +144,8 @@ no layout has been run.
   hour (see Measured results). What remains is the C++ build of the five top-level images,
   each of which compiles the whole class-based testbench again, and the 64-node tests at about
   200 to 330 cycles a second, which start only once the 64-node image is built.
-- No layout has been run, and `make pnr`, `make coverage` and `make formal` do not exist yet,
-  although every unit now runs at the top level.
+- No layout has been run, and `make pnr` and `make coverage` do not exist yet, although every
+  unit now runs at the top level. `.ci/run` does not run `make formal` yet.
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
   design needs about 18 GB in Yosys.
 - The top-level images and the node, node-register and scan-host testbenches simulate the
