@@ -58,7 +58,7 @@ and result store, and the AXI4-Stream port. Each reduced build is linted, elabor
 ## Use
 
 ```
-make lint elab test mutants
+make lint elab test mutants formal
 ```
 
 This is the test command, and `.ci/run` installs what it needs and runs it. `make lint` runs
@@ -77,13 +77,16 @@ runs the tests that need the full ring: targets 1 and 4, the requirements' scan 
 examples and one random run. `make mutants` applies each row of `dv/mutants/mutants.tsv` to a
 copy of the RTL, runs the row's test against it, and proves rows marked equivalent again with
 eqy. `make targets` runs the target-2 measurement, which is kept out of `make test` for its run
-time. `make synth` runs outside CI (see Synthesis).
+time. `make formal` proves five property sets with SymbiYosys, on the synchronous FIFO, the
+repair command queue, the ingress ownership and credits, the ring router and the control-ring
+stop, each also checked in simulation by its bound checker (Enif-PSN verification plan,
+section Formal proofs). `make synth` runs outside CI (see Synthesis).
 
 The top-level images link `enf_node` as a library that Verilator builds once per pair of node
 parameters, because Verilator writes separate code for every instance of a large module and 64
 nodes came to 1.2 GB of C++ (Enif-PSN verification plan, section Test builds). Each test is
 a make job that starts once its image is built, longest first. `.ci/run` runs lint, elab and
-test under one make with one job slot per core, then the mutants, prints the time of every
+test under one make with one job slot per core, then the mutants and the proofs, prints the time of every
 step and lists every failed test, mutant row and check at the end.
 
 The test cores of the scan tests are written in `dv/tests/cases/cores`, synthesized with Yosys
@@ -151,8 +154,8 @@ no layout has been run.
   bus cycles, about fifteen minutes at eight nodes and hours at 64, which does not fit the CI
   time. `make test` runs the same example configuration at 64 nodes for a few patterns
   (`top_scan_example`) and checks its results, but does not print the payload fraction.
-- No layout has been run, and `make pnr`, `make coverage` and `make formal` do not exist yet,
-  although every unit now runs at the top level.
+- No layout has been run, and `make pnr` and `make coverage` do not exist yet, although every
+  unit now runs at the top level.
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
   design needs about 18 GB in Yosys.
 - The top-level images and the node, node-register and scan-host testbenches simulate the
