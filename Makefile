@@ -380,4 +380,4 @@ synth:
 	@bash syn/synth.sh $(BUILD)/syn
 
 clean:
-	rm -rf $(SIM_DIR) $(BUILD)/elab $(BUILD)/tests $(BUILD)/mutants $(CORE_DIR)
+	rm -rf $(SIM_DIR) $(BUILD)/elab $(BUILD)/tests $(BUILD)/mutants $(BUILD)/formal $(CORE_DIR)
