@@ -106,11 +106,6 @@ judge() {
     echo "$((built - start)) $((SECONDS - built))" > "$dir/seconds"
   fi
   echo "$result" > "$dir/outcome"
-
-  # the copy of a judged row is removed, so that the rows in flight bound the disk they take
-  if [ -z "${MUTANT_KEEP:-}" ]; then
-    rm -rf "${dir:?}/build" "${dir:?}/rtl"
-  fi
 }
 
 # a surviving row marked equivalent is proved again with eqy, the unchanged file against the
@@ -181,6 +176,10 @@ if [ "${1:-}" = "--row" ]; then
       if [[ "$status" == equivalent* ]] && [ "$(cat "$work/$id/outcome")" = "survived" ] &&
         prove_equivalent "$id" "$file"; then
         touch "$work/$id/proved"
+      fi
+      # the copy of a judged row is removed, so that the rows in flight bound the disk they take
+      if [ -z "${MUTANT_KEEP:-}" ]; then
+        rm -rf "${work:?}/$id/build" "${work:?}/$id/rtl"
       fi
       exit 0
     fi
