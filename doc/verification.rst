@@ -58,21 +58,41 @@ it as the load after reset must. The register model (``enf_reg_model.svh``)
 holds the block and node register maps with the values that software must
 read.
 
+A monitor on the APB port hands every node-window write that its node answers
+without the error bit to the model, with the cycle in which the write entered
+the control ring, counted back from ``apb_pready``. The model applies writes of
+``CFG_STAGE0`` to ``CFG_STAGE2``, ``CFG_COMMIT``, ``ACTION`` and
+``STORE_REMOVE`` at node k in that cycle plus k + 1, where a data-ring word
+sampled in the same cycle is delivered. A commit acts before that word, so a
+header sampled in the entry cycle sees it, and a commit in the cycle of a CFG
+trailer in the node's hop register is lost to the packet. An ``ACTION`` request
+comes after a REPAIR or MBIST trailer delivered in the same cycle and is
+refused as section REPAIR actions gives. The staged words are partition state,
+cleared by a power-off. While a write is in flight the model processes no
+cycle from its first access cycle on, so no write can arrive for a cycle that
+it has already passed.
+
 Each candidate world also holds the test scheduler and the interrupt sources.
 An accepted MBIST session with memories raises its request two cycles after
-its trailer, and the scheduler model grants one request a cycle to the first
-requesting node at or after the round-robin pointer, within the cap and
-outside repair commands. The model learns that a session ended only when the
-test has seen it end, so it gives the grants that follow a release at that
-point, in ring order from the pointer. A grant whose choice could depend on
-that delay, because a second request was raised after the earliest cycle at
-which the block could have released a grant, leaves the pointer open until a
-grant with a single candidate sets it again. ``BIST_STATUS`` is compared in
-full while no request is outstanding, and only its pointer otherwise. The node
-interrupt bits are set from the rising edges of the model's flags, from the
-command error count and from ``results_lost``. A bit whose flag the model
-cannot know yet is left open until it rises. The BIST idle event is set when
-the last grant is released.
+the cycle in which its trailer is delivered, and the scheduler model grants
+one request a cycle to the first requesting node at or after the round-robin
+pointer, within the cap and outside repair commands. The model learns that a
+session ended only when the test has seen it end, so it gives the grants that
+follow a release at that point, in ring order from the pointer. A grant whose
+choice could depend on that delay, because a second request was raised after
+the earliest cycle at which the block could have released a grant, leaves the
+pointer open until a grant with a single candidate sets it again.
+``BIST_STATUS`` is compared in full while no request is outstanding. With
+requests outstanding it is compared in full, in the cycle in which the APB
+read or the check stage of the controller frame takes it, until the earliest
+cycle in which a granted session can have released its grant (its request
+cycle plus 13 cycles plus the operations of its longest memory), as long as
+the pointer is known, no repair command may hold the grants and no requesting
+node has been disabled or powered off without the model having applied it.
+Otherwise only the pointer is compared. The node interrupt bits are set from
+the rising edges of the model's flags, from the command error count and from
+``results_lost``. A bit whose flag the model cannot know yet is left open
+until it rises. The BIST idle event is set when the last grant is released.
 
 The exhaustive spare allocator (``enf_spare_alloc.svh``) tries every
 assignment of each free row spare to a failing row, or to none, and of each
@@ -493,6 +513,23 @@ The findings of the design review keep their tests in the review tables.
      - ``top_unicast``, ``top_group_broadcast``, ``top_cfg_off_reserved``,
        ``nocompare_unicast``, ``nobira_unicast`` and ``noaxis_unicast``.
      - in make test
+   * - Configuration through the staged node registers and ``CFG_COMMIT``
+     - ``top_cfg_window`` configures the tile cores through the node window
+       and streams compare patterns to their group. It commits a refused
+       configuration on one tile, which must ignore the patterns without a
+       report while the others go on, commits the legal one again, whose
+       first unload is then unobserved, and writes ``CFG_COMMIT`` with bit 0
+       clear. It then sets up a ``CFG_COMMIT`` write at offsets of -3 to 3
+       cycles from a CFG trailer at the last node, where the packet's
+       configuration must stay in force up to offset 0 (both commits in one
+       cycle) and the staged one from offset 1, and commits after a power
+       cycle, which finds the staged words cleared. Pages 0 to 3, the summary
+       and controller frames and the staged registers of every node are
+       compared with the model after each case. A CAPTURE header sampled one
+       edge after the setup edge of a ``CFG_COMMIT`` write, or later, must run
+       under the committed configuration, and one sampled earlier must meet
+       the old one.
+     - in make test, listed as a known failure
    * - Compare, sticky bits and fail log
      - ``top_scan_compare`` and ``top_scan_example``.
      - in make test
@@ -577,20 +614,24 @@ The findings of the design review keep their tests in the review tables.
        ``top_regs_irq`` raises every block and node interrupt source on an
        enabled and a masked node, reads ``IRQ_STATUS``, ``NODE_IRQ0``,
        ``NODE_IRQ1``, every node's ``IRQ_STATUS`` and the ``irq`` pin, clears
-       each source and checks the pin again. Its MBIST sessions move the
-       scheduler pointer by unicast sessions and by a broadcast under a cap of
-       four lanes. A CAPTURE inside an MBIST session must leave
-       ``stream_error`` clear under a refused configuration and set it under
-       a compare configuration in force. ``top_regs_irq_empty`` adds a
-       CAPTURE in the cycle after an MBIST packet that tests no memory, under
-       a compare configuration. ``top_regs_window`` checks that a read, a
-       write and an unmapped read of every node each take ``NODE_COUNT`` + 3
-       wait states, reads pages 1
-       to 15 of every node through ``NODE_PAGE`` after a fuse load (pages 8
-       to 11 against the fuse model), reads the write-only node registers as
-       zero, writes the read-only ones, and writes the always-on and
-       partition registers of a powered-off node. ``noaxis_regs`` runs
-       ``top_regs`` on the build without AXI4-Stream.
+       each source and checks the pin again. Command error bit 7 is raised
+       once by refused MBIST packets and once by sessions that a disable stops
+       before their memory completes. ``BIST_STATUS`` is read in each of the
+       cycles 2 to 5 after an MBIST trailer, which show no request, the
+       request and then the grant, while a long session runs and while capped
+       nodes wait, and it must then match the model in full. Its MBIST
+       sessions move the scheduler pointer by unicast sessions and by a
+       broadcast under a cap of four lanes. A CAPTURE inside an MBIST session
+       must leave ``stream_error`` clear under a refused configuration and set
+       it under a compare configuration in force. ``top_regs_irq_empty`` adds
+       a CAPTURE in the cycle after an MBIST packet that tests no memory,
+       under a compare configuration. ``top_regs_window`` checks that a read,
+       a write and an unmapped read of every node each take ``NODE_COUNT`` + 3
+       wait states, reads pages 1 to 15 of every node through ``NODE_PAGE``
+       after a fuse load (pages 8 to 11 against the fuse model), reads the
+       write-only node registers as zero, writes the read-only ones, and
+       writes the always-on and partition registers of a powered-off node.
+       ``noaxis_regs`` runs ``top_regs`` on the build without AXI4-Stream.
      - in make test
    * - TAP bridge and AXI4-Stream port
      - ``top_tap_route`` (TAP at 50 MHz to every destination, and at TCK

@@ -532,6 +532,12 @@ class enf_mem_node;
   bit stream_ignored;
   bit capture_ignored;
 
+  // Latch edges of the last accepted action, which is in progress in that cycle, and of the last
+  // MBIST and REPAIR trailers with a good CRC. A request is made in the cycle before its latch.
+  longint action_latch;
+  longint mbist_latch;
+  longint repair_latch;
+
   function new(input int node);
     this.node = node;
     reset_core();
@@ -585,6 +591,9 @@ class enf_mem_node;
     stream_ignored = 1'b0;
     capture_ignored = 1'b0;
     foreach (words[i]) words[i] = '0;
+    action_latch = -2;
+    mbist_latch  = -2;
+    repair_latch = -2;
   endfunction
 
   function enf_mem_node copy();
@@ -624,6 +633,9 @@ class enf_mem_node;
     other.words = words;
     other.stream_ignored = stream_ignored;
     other.capture_ignored = capture_ignored;
+    other.action_latch = action_latch;
+    other.mbist_latch = mbist_latch;
+    other.repair_latch = repair_latch;
     return other;
   endfunction
 
@@ -776,6 +788,8 @@ class enf_mem_node;
     if (in_session(latch)) code = CMD_ERR_SESSION_BUSY;
     else if (scan_busy) code = CMD_ERR_SCAN_BUSY;
     else code = mbist_field_error(words[1], elements);
+    if (code == CMD_ERR_NONE && latch - 1 == action_latch) code = CMD_ERR_ACTION_BUSY;
+    mbist_latch  = latch;
     settle_until = latch + MemSettleCycles;
     if (code != CMD_ERR_NONE) begin
       record_error(code);
@@ -847,18 +861,29 @@ class enf_mem_node;
     run_session(ctx);
   endfunction
 
-  // REPAIR packet with a good trailer
-  function int action(input longint latch);
-    logic [3:0] code = words[0][3:0];
+  // A REPAIR trailer with a good CRC, or a write of ACTION, that the node takes in the cycle
+  // before the latch. A write in the cycle of a REPAIR or MBIST trailer with a good CRC comes
+  // second, whatever became of the packet.
+  function int action(input longint latch, input logic [WordWidth-1:0] word,
+                      input bit from_register);
+    logic [3:0] code = word[3:0];
     int error = CMD_ERR_NONE;
-    if (in_session(latch)) error = CMD_ERR_SESSION_BUSY;
-    else if (words[0][31:4] != '0 || code > REPAIR_CLEAR_RESULTS) error = CMD_ERR_ACTION_CODE;
-    else if (code == REPAIR_SOFT && !mem_enable_bira) error = CMD_ERR_NO_BIRA;
+    if (in_session(latch) || from_register && latch == mbist_latch) begin
+      error = CMD_ERR_SESSION_BUSY;
+    end else if (latch - 1 == action_latch || from_register && latch == repair_latch) begin
+      error = CMD_ERR_ACTION_BUSY;
+    end else if (word[31:4] != '0 || code > REPAIR_CLEAR_RESULTS) begin
+      error = CMD_ERR_ACTION_CODE;
+    end else if (code == REPAIR_SOFT && !mem_enable_bira) begin
+      error = CMD_ERR_NO_BIRA;
+    end
+    if (!from_register) repair_latch = latch;
     settle_until = latch + MemSettleCycles;
     if (error != CMD_ERR_NONE) begin
       record_error(error);
       return -1;
     end
+    action_latch = latch;
     case (code)
       REPAIR_SOFT: soft_repair();
       REPAIR_CLEAR_STORE: clear_bira();
@@ -1275,7 +1300,7 @@ class enf_mem_hooks;
                             "MBIST select %08h setup %08h", mem.words[0], mem.words[1]), k);
       end
       OP_REPAIR: begin
-        int code = mem.action(latch);
+        int code = mem.action(latch, mem.words[0], 1'b0);
         world.ctx.log_setup($sformatf("repair %0d", latch), latch, $sformatf(
                             "REPAIR action %08h", mem.words[0]), k);
         if (code == REPAIR_CLEAR_RESULTS) clear_scan_results(world.scan[k]);

@@ -35,6 +35,13 @@ typedef struct {
   int                   kind;
 } enf_axis_expect_t;
 
+// a node-window write that its node answered without the error bit
+typedef struct {
+  int                   node;
+  int unsigned          register;
+  logic [WordWidth-1:0] data;
+} enf_node_write_t;
+
 typedef enum int {
   FORK_NONE,
   FORK_AVAIL
@@ -95,6 +102,9 @@ class enf_model_context;
 
   enf_node_event_t events[$];
   enf_id_list node_events[];
+
+  // node-window writes by the cycle in which they enter the control ring
+  enf_node_write_t node_writes[longint][$];
 
   enf_packet_record records[longint];
   enf_setup_entry setup[$];
@@ -252,6 +262,8 @@ class enf_model_world;
   logic [WordWidth-1:0] cfg_capture[];
   bit config_valid[];
   bit config_error[];
+  logic [WordWidth-1:0] cfg_stage[][3];
+  longint cfg_commit_latch[];
 
   // node packet tracking
   enf_node_packet_e node_packet[];
@@ -325,6 +337,8 @@ class enf_model_world;
     cfg_capture = new[node_count];
     config_valid = new[node_count];
     config_error = new[node_count];
+    cfg_stage = new[node_count];
+    cfg_commit_latch = new[node_count];
     node_packet = new[node_count];
     node_time = new[node_count];
     lost_clear = new[node_count];
@@ -385,6 +399,8 @@ class enf_model_world;
     cfg_capture[k] = '0;
     config_valid[k] = 1'b0;
     config_error[k] = 1'b0;
+    cfg_stage[k] = '{default: '0};
+    cfg_commit_latch[k] = -1;
     scan[k].reset_partition();
     mem[k].reset_partition();
   endfunction
@@ -396,6 +412,8 @@ class enf_model_world;
     other.cfg_capture = cfg_capture;
     other.config_valid = config_valid;
     other.config_error = config_error;
+    other.cfg_stage = cfg_stage;
+    other.cfg_commit_latch = cfg_commit_latch;
     other.node_packet = node_packet;
     other.node_time = node_time;
     other.lost_clear = lost_clear;
@@ -452,7 +470,9 @@ class enf_model_world;
     for (int k = 0; k < int'(node_count); k++) begin
       if (cfg_slice[k] != other.cfg_slice[k] || cfg_chain[k] != other.cfg_chain[k] ||
           cfg_capture[k] != other.cfg_capture[k] || config_valid[k] != other.config_valid[k] ||
-          config_error[k] != other.config_error[k] || node_packet[k] != other.node_packet[k] ||
+          config_error[k] != other.config_error[k] || cfg_stage[k][0] != other.cfg_stage[k][0] ||
+          cfg_stage[k][1] != other.cfg_stage[k][1] || cfg_stage[k][2] != other.cfg_stage[k][2] ||
+          node_packet[k] != other.node_packet[k] ||
           lost_clear[k] != other.lost_clear[k]) begin
         return 1'b0;
       end
@@ -661,7 +681,7 @@ class enf_model_world;
       end
       7: begin
         logic [WordWidth-1:0] care;
-        irq.bist_status(word, care);
+        bist_status_word(fill_cycle, word, care);
         ring_care &= care;
         if (fill_cycle < ctx.fuse_open_until) ring_care[17] = 1'b0;
       end
@@ -672,6 +692,22 @@ class enf_model_world;
       default: word = '0;
     endcase
     return word;
+  endfunction
+
+  // Scheduler status word of a cycle. The model knows every request by then, so the word is exact
+  // before any grant can have fallen, with no stop of a requesting node that the model has yet to
+  // apply and no repair command that may hold the grants.
+  function void bist_status_word(input longint cycle, output logic [WordWidth-1:0] word,
+                                 output logic [WordWidth-1:0] care);
+    bit exact;
+    if (cycle > irq.sched_cycle) irq.advance(cycle, ctx.mem.bist_cap, ctx.fuse_open_until);
+    exact = cycle == irq.sched_cycle && irq.pointer_known && cycle >= ctx.fuse_open_until &&
+        cycle < irq.release_bound();
+    for (int k = 0; k < int'(node_count) && exact; k++) begin
+      bit powered_off;
+      if (irq.request[k] != 0 && went_off(k, cycle + k + 2, powered_off)) exact = 1'b0;
+    end
+    irq.bist_status(word, care, exact);
   endfunction
 
   function logic [CounterWidth-1:0] saturate(input logic [CounterWidth-1:0] count);
@@ -946,63 +982,131 @@ class enf_model_world;
     endcase
   endfunction
 
-  // one word through every node, in ring order
+  // one word and the node-window writes of one cycle through every node, in ring order
   function void nodes(input longint cycle);
-    if (!ring_valid) return;
+    enf_node_write_t writes[$];
+    if (ctx.node_writes.exists(cycle)) writes = ctx.node_writes[cycle];
+    if (!ring_valid && writes.size() == 0) return;
     for (int k = 0; k < int'(node_count); k++) begin
-      longint latch;
-      int event_id;
-      int available;
-      bit powered_off;
-      bit results_lost;
-      bit scan_taken;
-      latch = cycle + k + 2;
-      available = avail_at(k, latch, event_id);
-      if (went_off(k, latch, powered_off)) begin
-        if (node_packet[k] != NODE_IDLE) node_packet[k] = NODE_IGNORING;
-        enf_mem_hooks::went_off(this, k, powered_off);
-        if (powered_off) reset_partition(k);
-      end
-      node_time[k] = latch;
-      results_lost = lost_at(k, latch);
+      longint latch = cycle + k + 2;
+      bit written = 1'b0;
+      foreach (writes[i]) written |= writes[i].node == k;
+      if (!ring_valid && !written) continue;
+      catch_up(k, latch);
 
-      if (ring_kind == KIND_HEADER) begin
-        if (available == 0) node_packet[k] = NODE_IGNORING;
-        else node_packet[k] = header_matches(k, ring_data) ? NODE_DELIVERED : NODE_NOT_MATCHED;
-      end else if (available == 0 && node_packet[k] != NODE_IDLE) begin
-        node_packet[k] = NODE_IGNORING;
-      end
-
-      scan_taken = enf_mem_hooks::node_word(this, k, latch, available == 1 &&
-                                            node_packet[k] == NODE_DELIVERED);
-      enf_scan_hooks::node_word(this, k, latch, available == 1 && node_packet[k] == NODE_DELIVERED &&
-                                scan_taken);
-
-      // a node that missed the header or left mid-packet stays bypassed until the trailer
-      if (owns_word(k)) begin
-        ring_owner = k;
-        if (available == 0 || node_packet[k] == NODE_IGNORING) begin
-          ring_data = unavailable_word(k, results_lost);
-        end else if (node_packet[k] == NODE_DELIVERED) begin
-          if (is_summary(ring_header)) ring_data = status_word(k, results_lost);
-          else ring_data = page_word(k, ring_index, results_lost);
-        end
-      end
-
-      if (ring_kind == KIND_TRAILER) begin
-        if (available == 1 && node_packet[k] == NODE_DELIVERED && ring_ok) commit(k, latch, cycle);
-        node_packet[k] = NODE_IDLE;
-      end
+      // A write that reaches the node in the cycle before the word's latch edge commits a
+      // configuration that the word already sees as a header, and an ACTION request of that
+      // cycle comes after a REPAIR or MBIST trailer that the node takes at the same time.
+      foreach (writes[i]) if (writes[i].node == k) cfg_register(k, latch, writes[i]);
+      if (ring_valid) node_word(k, latch, cycle);
+      foreach (writes[i]) if (writes[i].node == k) repair_register(k, latch, writes[i]);
       irq_node(k, latch);
     end
     irq.advance(cycle + 2, ctx.mem.bist_cap, ctx.fuse_open_until);
+  endfunction
+
+  // power and enable changes of node k up to a latch edge
+  function void catch_up(input int k, input longint latch);
+    bit powered_off;
+    if (went_off(k, latch, powered_off)) begin
+      if (node_packet[k] != NODE_IDLE) node_packet[k] = NODE_IGNORING;
+      enf_mem_hooks::went_off(this, k, powered_off);
+      if (powered_off) reset_partition(k);
+    end
+    node_time[k] = latch;
+  endfunction
+
+  function void node_word(input int k, input longint latch, input longint cycle);
+    int event_id;
+    int available;
+    bit results_lost;
+    bit scan_taken;
+    available = avail_at(k, latch, event_id);
+    results_lost = lost_at(k, latch);
+
+    if (ring_kind == KIND_HEADER) begin
+      if (available == 0) node_packet[k] = NODE_IGNORING;
+      else node_packet[k] = header_matches(k, ring_data) ? NODE_DELIVERED : NODE_NOT_MATCHED;
+    end else if (available == 0 && node_packet[k] != NODE_IDLE) begin
+      node_packet[k] = NODE_IGNORING;
+    end
+
+    scan_taken = enf_mem_hooks::node_word(this, k, latch, available == 1 &&
+                                          node_packet[k] == NODE_DELIVERED);
+    enf_scan_hooks::node_word(this, k, latch, available == 1 && node_packet[k] == NODE_DELIVERED &&
+                              scan_taken);
+
+    // a node that missed the header or left mid-packet stays bypassed until the trailer
+    if (owns_word(k)) begin
+      ring_owner = k;
+      if (available == 0 || node_packet[k] == NODE_IGNORING) begin
+        ring_data = unavailable_word(k, results_lost);
+      end else if (node_packet[k] == NODE_DELIVERED) begin
+        if (is_summary(ring_header)) ring_data = status_word(k, results_lost);
+        else ring_data = page_word(k, ring_index, results_lost);
+      end
+    end
+
+    if (ring_kind == KIND_TRAILER) begin
+      if (available == 1 && node_packet[k] == NODE_DELIVERED && ring_ok) commit(k, latch, cycle);
+      node_packet[k] = NODE_IDLE;
+    end
+  endfunction
+
+  // a configuration in force for the header latched at an edge, from a packet or CFG_COMMIT
+  function void configure(input int k, input logic [WordWidth-1:0] words[3], input longint cycle,
+                          input string source);
+    bit legal = cfg_legal(words[0], words[1], words[2], ctx.enable_compare);
+    cfg_slice[k] = words[0];
+    cfg_chain[k] = words[1];
+    cfg_capture[k] = words[2];
+    config_valid[k] = legal && words[0][25:24] != SCAN_OFF;
+    config_error[k] = !legal;
+    ctx.log_setup($sformatf("cfg %0d %s", cycle, source), cycle, $sformatf(
+                  "CFG %08h %08h %08h (%s) from %s", words[0], words[1], words[2],
+                  legal ? "legal" : "refused", source), k);
+  endfunction
+
+  // CFG_STAGE0 to CFG_STAGE2 and CFG_COMMIT, reaching the node in the cycle before the latch
+  function void cfg_register(input int k, input longint latch, input enf_node_write_t write);
+    if (write.register >= NodeRegCfgStage0 && write.register < NodeRegCfgCommit) begin
+      cfg_stage[k][write.register-NodeRegCfgStage0] = write.data;
+      return;
+    end
+    if (write.register != NodeRegCfgCommit || !write.data[0]) return;
+
+    // a CFG trailer in the node's hop register in the same cycle wins, and the write is lost
+    if (cfg_commit_latch[k] == latch - 1) begin
+      ctx.log_setup($sformatf("cfg commit lost %0d", latch - k - 2), latch - k - 2,
+                    "CFG_COMMIT beside a CFG trailer", k);
+      return;
+    end
+    configure(k, cfg_stage[k], latch - k - 2, "CFG_COMMIT");
+  endfunction
+
+  // ACTION and STORE_REMOVE, requests in the cycle before the latch
+  function void repair_register(input int k, input longint latch, input enf_node_write_t write);
+    case (write.register)
+      NodeRegAction: begin
+        int code = mem[k].action(latch, write.data, 1'b1);
+        ctx.log_setup($sformatf("action %0d", latch - k - 2), latch - k - 2, $sformatf(
+                      "ACTION %08h", write.data), k);
+        if (code == REPAIR_CLEAR_RESULTS) enf_mem_hooks::clear_scan_results(scan[k]);
+      end
+      NodeRegStoreRemove: begin
+        mem[k].store_remove(int'(write.data[4:0]), write.data[11:8]);
+        ctx.log_setup($sformatf("store remove %0d", latch - k - 2), latch - k - 2, $sformatf(
+                      "STORE_REMOVE %08h", write.data), k);
+      end
+      default: ;
+    endcase
   endfunction
 
   // scheduler request of the session that an MBIST packet opened at this latch
   function void irq_request(input int k, input longint latch);
     enf_mem_node node = mem[k];
     if (!node.session_open || node.session_empty || node.session_start != latch) return;
-    irq.request_session(k, latch + 2, node.lanes_requested, irq_session_cycles(k));
+    irq.request_session(k, latch + 1, node.lanes_requested, irq_session_cycles(k));
   endfunction
 
   // Shortest time from a grant to its release: the lanes start two cycles after the grant, the
@@ -1048,26 +1152,11 @@ class enf_model_world;
   endfunction
 
   function void commit(input int k, input longint latch, input longint cycle);
-    bit legal;
     case (ring_header[31:28])
       OP_CFG: begin
-        cfg_slice[k] = first_words[0];
-        cfg_chain[k] = first_words[1];
-        cfg_capture[k] = first_words[2];
-        legal = cfg_legal(first_words[0], first_words[1], first_words[2], ctx.enable_compare);
-        config_valid[k] = legal && first_words[0][25:24] != SCAN_OFF;
-        config_error[k] = !legal;
-        ctx.log_setup($sformatf("cfg %0d", cycle), cycle, $sformatf(
-                      "CFG %s %08h %08h %08h (%s) from header %08h",
-                      mode_name(
-                          ring_header[27:26]
-                      ),
-                      first_words[0],
-                      first_words[1],
-                      first_words[2],
-                      legal ? "legal" : "refused",
-                      ring_header
-                      ), k);
+        configure(k, first_words, cycle, $sformatf("%s header %08h", mode_name(ring_header[27:26]),
+                                                   ring_header));
+        cfg_commit_latch[k] = latch;
       end
       OP_MBIST, OP_REPAIR: begin
         enf_mem_hooks::commit(this, k, latch);
@@ -1147,6 +1236,8 @@ class enf_model_world;
 endclass
 
 class enf_ref_model;
+  localparam longint Never = 64'h3FFF_FFFF_FFFF_FFFF;
+
   enf_model_context ctx;
   enf_model_world worlds[$];
   int unsigned node_count;
@@ -1164,6 +1255,10 @@ class enf_ref_model;
   bit in_reset;
   longint reset_cycle;
 
+  // first cycle that a node-window write still in flight can act in
+  longint write_hold;
+  int unsigned late_writes;
+
   function new(input int node_count, input bit enable_axis = 1'b1, input bit enable_compare = 1'b1);
     enf_model_world world;
     this.node_count = node_count;
@@ -1176,6 +1271,8 @@ class enf_ref_model;
     base_cycle = 0;
     next_cycle = 0;
     reset_cycle = 0;
+    write_hold = Never;
+    late_writes = 0;
   endfunction
 
   function int unsigned latency();
@@ -1222,6 +1319,8 @@ class enf_ref_model;
     other_inputs.delete();
     axis_offers.delete();
     tap_closes.delete();
+    ctx.node_writes.delete();
+    write_hold = Never;
   endfunction
 
   function enf_model_input_t no_input();
@@ -1380,11 +1479,49 @@ class enf_ref_model;
   function void advance_to(input longint output_cycle);
     if (in_reset) return;
     if (next_cycle + longint'(latency()) > output_cycle) return;
-    while (next_cycle + longint'(latency()) <= output_cycle) begin
+    while (next_cycle + longint'(latency()) <= output_cycle && next_cycle < write_hold) begin
       process(next_cycle);
+      ctx.node_writes.delete(next_cycle);
       next_cycle++;
     end
     if (ctx.fuse != null) ctx.fuse.refresh();
+  endfunction
+
+  // A node-window write whose first access cycle has passed enters the control ring in the
+  // next cycle at the earliest, so no cycle from then on is processed until it completes.
+  function void write_started(input longint first_access);
+    if (in_reset) return;
+    write_hold = first_access + 1;
+  endfunction
+
+  function void write_ended();
+    write_hold = Never;
+  endfunction
+
+  // A node-window write that its node answered without the error bit, with the cycle in which it
+  // entered the control ring. It acts at node k in cycle + k + 1 as a data-ring word sampled in
+  // that cycle would, and the response is what tells whether a partition register took it.
+  function void node_write(input longint cycle, input int node, input int unsigned register,
+                           input logic [WordWidth-1:0] data);
+    enf_node_write_t write;
+    enf_node_write_t writes[$];
+    write_hold = Never;
+    if (in_reset || cycle < base_cycle || node >= int'(node_count)) return;
+    if (!(register inside {[NodeRegCfgStage0 : NodeRegStoreRemove]})) return;
+    if (cycle < next_cycle) begin
+      late_writes++;
+      $display("MODEL ERROR node %0d register %02h write of cycle %0d came after cycle %0d was processed",
+               node, register, cycle, next_cycle - 1);
+      return;
+    end
+    write.node = node;
+    write.register = register;
+    write.data = data;
+    if (ctx.node_writes.exists(cycle)) writes = ctx.node_writes[cycle];
+    writes.push_back(write);
+    ctx.node_writes[cycle] = writes;
+    ctx.log_setup($sformatf("apb %0d %0d %0d", cycle, node, register), cycle, $sformatf(
+                  "node register %02h <= %08h through the node window", register, data), node);
   endfunction
 
   function void drain();
@@ -1482,6 +1619,14 @@ class enf_ref_model;
     foreach (worlds[i]) worlds[i].irq.node_clear(node, mask);
   endfunction
 
+  // node register CFG_STAGE0 to CFG_STAGE2, cleared by a power-off that no word has passed yet
+  function logic [WordWidth-1:0] cfg_stage(input int node, input int word);
+    enf_model_world world = worlds[0];
+    bit powered_off;
+    void'(world.went_off(node, next_cycle + node + 2, powered_off));
+    return powered_off ? '0 : world.cfg_stage[node][word];
+  endfunction
+
   // block interrupt bit 4
   function bit bist_idle();
     irq_sync();
@@ -1496,6 +1641,18 @@ class enf_ref_model;
   function void bist_status(output logic [WordWidth-1:0] word, output logic [WordWidth-1:0] care);
     irq_sync();
     worlds[0].irq.bist_status(word, care);
+  endfunction
+
+  // BIST_STATUS as an APB read in that cycle returns it, for a cycle whose requests the model
+  // has seen
+  function void bist_status_at(input longint cycle, output logic [WordWidth-1:0] word,
+                               output logic [WordWidth-1:0] care);
+    irq_sync();
+    if (cycle > next_cycle + 2) begin
+      worlds[0].irq.bist_status(word, care);
+      return;
+    end
+    worlds[0].bist_status_word(cycle, word, care);
   endfunction
 
   function enf_mem_node mem_node(input int node);

@@ -31,7 +31,6 @@ class enf_reg_model;
   // node registers
   logic [WordWidth-1:0] node_irq_status [MaxNodeCount];
   logic [WordWidth-1:0] node_irq_enable [MaxNodeCount];
-  logic [WordWidth-1:0] cfg_stage       [MaxNodeCount][3];
 
   function new(input int unsigned node_count, input bit enable_compare, input bit enable_bira,
                input bit enable_axis);
@@ -105,7 +104,6 @@ class enf_reg_model;
     irq_status = '0;
     foreach (node_irq_status[k]) node_irq_status[k] = '0;
     foreach (node_irq_enable[k]) node_irq_enable[k] = '0;
-    foreach (cfg_stage[k, w]) cfg_stage[k][w] = '0;
   endfunction
 
   function bit listed(input logic [15:0] offset);
@@ -354,9 +352,20 @@ class enf_irq_model;
     held = sched_cycle < hold_until;
   endfunction
 
-  // Fields of a session in flight follow the engines' timing, which the model does not follow,
+  // earliest cycle in which a grant that the model holds may already have fallen in the block
+  function longint release_bound();
+    longint earliest = Never;
+    for (int unsigned k = 0; k < node_count; k++) begin
+      if (grant[k] != 0 && release_min[k] < earliest) earliest = release_min[k];
+    end
+    return earliest;
+  endfunction
+
+  // The word is exact where the caller knows that no grant can have fallen yet. Otherwise the
+  // fields of a session in flight follow the engines' timing, which the model does not follow,
   // so they are compared only with no request outstanding.
-  function void bist_status(output logic [WordWidth-1:0] word, output logic [WordWidth-1:0] care);
+  function void bist_status(output logic [WordWidth-1:0] word, output logic [WordWidth-1:0] care,
+                            input bit exact = 1'b0);
     bit outstanding = 1'b0;
     for (int unsigned k = 0; k < node_count; k++) outstanding |= request[k] != 0;
     word = '0;
@@ -366,6 +375,7 @@ class enf_irq_model;
     word[17] = held;
     word[23:18] = 6'(pointer);
     care = 32'hFFFF_FFFF;
+    if (exact) return;
     if (outstanding) care[17:0] = '0;
     if (held) care[17] = 1'b0;
     if (!pointer_known || waiting()) care[23:18] = '0;

@@ -148,6 +148,39 @@ class enf_env;
     end
   endtask
 
+  // Node-window writes as the bus shows them, handed to the model with the cycle in which each
+  // entered the control ring. That cycle is counted back from apb_pready, which is high
+  // NODE_COUNT + 2 cycles after it, also when a distributor access delayed the entry.
+  task apb_watch();
+    virtual enf_apb_if bus = apb.vif;
+    bit in_access = 1'b0;
+    forever begin
+      @(negedge vif.clk);
+      #1;
+      if (!bus.rst_n) begin
+        if (in_access) model.write_ended();
+        in_access = 1'b0;
+        continue;
+      end
+      if (!(bus.psel && bus.penable)) begin
+        in_access = 1'b0;
+        continue;
+      end
+      if (!in_access && bus.pwrite && bus.paddr[15] && int'(bus.paddr[14:9]) < int'(node_count)) begin
+        model.write_started(longint'(cycle_count));
+      end
+      in_access = 1'b1;
+      if (!bus.pready) continue;
+      in_access = 1'b0;
+      if (!bus.pwrite || !bus.paddr[15] || int'(bus.paddr[14:9]) >= int'(node_count)) continue;
+      if (bus.pslverr) model.write_ended();
+      else begin
+        model.node_write(longint'(cycle_count) - longint'(node_count) - 2, int'(bus.paddr[14:9]),
+                         int'(bus.paddr[8:2]), bus.pwdata);
+      end
+    end
+  endtask
+
   // NODE_ENABLE writes, with the edge from which each node applies its new enable
   task write_node_enable(input logic [MaxNodeCount-1:0] enables);
     logic [MaxNodeCount-1:0] old_value = driver.enable_written;
@@ -205,6 +238,7 @@ class enf_env;
       axis_out.run();
       axis_feed();
       tap_feed();
+      apb_watch();
     join_none
     // three tck periods with both resets low, because in simulation a reset net that starts low
     // resets its flops only at a clock edge, and only the TAP driver moves tck

@@ -93,6 +93,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_scan_nocompare scan_return_only = new(env);
       return scan_return_only;
     end
+    "top_cfg_window": begin
+      enf_test_cfg_window cfg_window = new(env);
+      return cfg_window;
+    end
     "top_regs": begin
       enf_test_regs regs = new(env);
       return regs;

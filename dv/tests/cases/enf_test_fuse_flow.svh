@@ -247,7 +247,6 @@ class enf_test_fuse_flow extends enf_test_fuse_repair;
     node_powered[node] = 1'b0;
     node_lost[node] = 1'b1;
     node_irq_seen[node][8] = 1'b1;
-    regs.cfg_stage[node] = '{default: '0};
   endtask
 
   task power_on(input int unsigned node);

@@ -39,21 +39,12 @@ class enf_test_mbist_bad_spare extends enf_test_mbist_base;
     foreach (bits[i]) fault(Node, m, SRAM_STUCK1, row, (bits[i] << MuxLog2) | offset);
   endfunction
 
-  // STORE_REMOVE through the node window. The memory model has no APB path to the result store,
-  // so the removal is applied to every candidate state of the model here, once the ring is quiet.
+  // STORE_REMOVE through the node window, which the model takes from the write
   task store_remove(input int m, input logic [RepairSlots-1:0] mask);
     bit slverr;
     env.apb.write(enf_apb_driver::node_addr(Node, 'h0D), {20'h0, mask, 3'b000, 5'(m)}, slverr);
     check(!slverr, $sformatf("STORE_REMOVE of memory %0d answered with an error", m));
     env.settle();
-    foreach (env.model.worlds[w]) begin
-      enf_repair_reg_t slots = env.model.worlds[w].mem[Node].store[m].slots;
-      if (mask[0]) {slots.row0_enable, slots.row0} = '0;
-      if (mask[1]) {slots.row1_enable, slots.row1} = '0;
-      if (mask[2]) {slots.column0_enable, slots.column0} = '0;
-      if (mask[3]) {slots.column1_enable, slots.column1} = '0;
-      env.model.worlds[w].mem[Node].store[m].slots = slots;
-    end
   endtask
 
   function void check_state(input string what);

@@ -61,13 +61,14 @@ class enf_test_mbist_refusals extends enf_test_mbist_base;
       poll_gap = 1000;
     end
     read_errors(added, code);
+
+    // the model takes the write from the bus, so it must agree at every offset
+    env.model.advance_to(longint'(cycle_count) - 4 + longint'(env.model.latency()));
+    check(mem(Node).error_count == added && int'(mem(Node).last_error) == code, $sformatf(
+          "ACTION write at offset %0d: the node shows %0d errors and code %0d, the model %0d and %0d",
+          offset, added, code, mem(Node).error_count, mem(Node).last_error));
     added -= earlier;
   endtask
-
-  // an error that the model cannot see, because it has no APB path to ACTION
-  function void model_error(input int code);
-    foreach (env.model.worlds[w]) env.model.worlds[w].mem[Node].record_error(code);
-  endfunction
 
   // Sweeps of a REPAIR or MBIST packet against an APB ACTION write. With the write acting in
   // cycle a and the trailer in cycle p, only a = p-1, p and p+1 differ from the rest, in the
@@ -111,17 +112,6 @@ class enf_test_mbist_refusals extends enf_test_mbist_base;
           packet = mbist_packet(DEST_UNICAST, Node, 32'h8, setup_word(1, 4'b0001, 1'b0, 7));
         endcase
         collide(packet, offset, '0, added[sweep][offset], code[sweep][offset]);
-
-        // the model saw the packet alone
-        case (sweep)
-          0:
-          if (added[sweep][offset] == 1 && code[sweep][offset] == CMD_ERR_ACTION_BUSY) begin
-            foreach (env.model.worlds[w])
-            env.model.worlds[w].mem[Node].last_error = CMD_ERR_ACTION_BUSY;
-          end else if (added[sweep][offset] == 2) model_error(CMD_ERR_ACTION_BUSY);
-          1, 2: if (added[sweep][offset] == 1) model_error(code[sweep][offset]);
-          default: if (added[sweep][offset] == 2) model_error(CMD_ERR_SESSION_BUSY);
-        endcase
         if (found[sweep] < First) begin
           case (sweep)
             0:

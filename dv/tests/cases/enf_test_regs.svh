@@ -99,7 +99,6 @@ class enf_test_regs extends enf_test_ctrl;
           if (w == 0) staged[31:26] = '0;
           if (w == 1) staged[31:30] = '0;
           write_node(node, 8 + w, staged);
-          regs.cfg_stage[node][w] = staged;
         end
       end
 
@@ -143,7 +142,6 @@ class enf_test_regs extends enf_test_ctrl;
     node_powered[node] = 1'b0;
     node_lost[node] = 1'b1;
     node_irq_seen[node][8] = 1'b1;
-    regs.cfg_stage[node] = '{default: '0};
     check_node_regs(node, "powered off");
     write_node(node, 8, 32'h0000_0123, 1'b1);
     write_node(node, 11, 32'h1, 1'b1);
@@ -269,7 +267,6 @@ class enf_test_regs_window extends enf_test_ctrl;
     env.driver.wait_idle();
     node_powered[node] = 1'b0;
     node_lost[node] = 1'b1;
-    regs.cfg_stage[node] = '{default: '0};
     write_node(node, 3, 32'h0000_0155);
     regs.node_irq_enable[node] = 32'h0000_0155;
     expect_reg(enf_apb_driver::node_addr(node, 3), 32'h0000_0155, "IRQ_ENABLE written while off");

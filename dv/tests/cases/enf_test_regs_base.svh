@@ -16,6 +16,7 @@ virtual class enf_test_ctrl extends enf_test;
   bit              command_error_irq;
   int unsigned     fuse_polls;
   bit              fuse_preloaded;
+  int unsigned     sched_reads_exact;
 
   function new(input string name, input enf_env env);
     super.new(name, env);
@@ -254,11 +255,29 @@ virtual class enf_test_ctrl extends enf_test;
     return 1'b0;
   endfunction
 
+  // BIST_STATUS against the model in the cycle in which the read returns it
+  task expect_bist_status(input string what);
+    enf_apb_result result;
+    enf_word_t expected;
+    enf_word_t care;
+    env.apb.transfer(1'b0, 16'h0054, '0, result);
+    model_sync();
+    env.model.bist_status_at(longint'(result.complete_edge) - 1, expected, care);
+    check(result.completed && !result.slverr && ((result.rdata ^ expected) & care) == '0,
+          $sformatf("%s: BIST_STATUS read in cycle %0d gives %08h, expected %08h (care %08h)",
+                    what, result.complete_edge - 1, result.rdata, expected, care));
+    if (care == '1 && (expected[15:9] != '0 || expected[16])) sched_reads_exact++;
+  endtask
+
   // every block register, and the interrupt pin
   task check_block_regs(input string when);
     enf_word_t expected;
     enf_word_t care;
     foreach (regs.block[i]) begin
+      if (regs.block[i].offset == 16'h054) begin
+        expect_bist_status({when, " BIST_STATUS"});
+        continue;
+      end
       block_expect(regs.block[i].offset, expected, care);
       expect_reg(regs.block[i].offset, expected, {when, " ", regs.block[i].name}, care);
     end
@@ -324,7 +343,8 @@ virtual class enf_test_ctrl extends enf_test;
     expect_reg(enf_apb_driver::node_addr(node, 4), unrepairable_word(node), {what, " UNREPAIRABLE"});
     expect_reg(enf_apb_driver::node_addr(node, 5), '0, {what, " REPAIR_CLEAR"});
     for (int unsigned w = 0; w < 3; w++) begin
-      expect_reg(enf_apb_driver::node_addr(node, 8 + w), part_error ? '0 : regs.cfg_stage[node][w],
+      model_sync();
+      expect_reg(enf_apb_driver::node_addr(node, 8 + w), env.model.cfg_stage(int'(node), int'(w)),
                  $sformatf("%s CFG_STAGE%0d", what, w), part_error ? '0 : '1, part_error);
     end
     if (repairs) check_repair_regs(node, when);

@@ -60,6 +60,10 @@ class enf_test_regs_irq extends enf_test_fuse;
     foreach (offsets[i]) begin
       enf_word_t expected;
       enf_word_t care;
+      if (offsets[i] == 16'h054) begin
+        expect_bist_status($sformatf("%s BIST_STATUS", when));
+        continue;
+      end
       block_expect(offsets[i], expected, care);
       expect_reg(offsets[i], expected, $sformatf("%s %s", when, regs.field(offsets[i]).name), care);
     end
@@ -193,6 +197,25 @@ class enf_test_regs_irq extends enf_test_fuse;
     for (int unsigned node = 0; node < env.node_count; node++) if (nodes[node]) session_ended(node);
   endtask
 
+  // Disables both nodes of the pair and enables them again. A frame lets the model see the stop,
+  // which it then settles as a stop before any memory completed.
+  task stop_by_disable();
+    logic [MaxNodeCount-1:0] enables = env.driver.enable_state;
+    foreach (pair[i]) enables[pair[i]] = 1'b0;
+    env.write_node_enable(enables);
+    repeat (40) @(negedge env.vif.clk);
+    foreach (pair[i]) enables[pair[i]] = 1'b1;
+    env.write_node_enable(enables);
+    void'(env.send(env.status_packet(DEST_BROADCAST, 0, 0, 1'b0), 2));
+    env.settle();
+    model_sync();
+    foreach (pair[i]) begin
+      check(env.model.mem_node(pair[i]).indeterminate, $sformatf(
+            "the model did not see the session of node %0d stop", pair[i]));
+      foreach (env.model.worlds[w]) env.model.worlds[w].mem[pair[i]].resolve_stop(-1);
+    end
+  endtask
+
   // BIST_STATUS while sessions run, against the scheduler rules
   task expect_sched(input int unsigned lanes, input int unsigned sessions, input bit waiting,
                     input int unsigned pointer, input string when);
@@ -287,6 +310,16 @@ class enf_test_regs_irq extends enf_test_fuse;
     send_to_both('{mbist_setup_packet(Enabled, 32'h1, 0), mbist_setup_packet(Masked, 32'h1, 0)});
     node_source(7, "refused MBIST packet");
 
+    // a disable about 100 cycles into a test of 320 operations stops the session before its
+    // memory completes, so nothing is tested
+    env.begin_case("command error of a session stopped by a disable");
+    foreach (pair[i]) void'(env.send(mbist_setup_packet(pair[i], 32'h1, 1), 2));
+    env.driver.push_idle(100);
+    env.driver.wait_idle();
+    stop_by_disable();
+    node_source(7, "session stopped by a disable");
+    write_reg(16'h040, 32'h10);
+
     env.begin_case("scan_fail");
     foreach (pair[i]) begin
       void'(env.send(env.cfg_packet(DEST_UNICAST, pair[i], 1'b0, scan_cfg()), 2));
@@ -372,10 +405,56 @@ class enf_test_regs_irq extends enf_test_fuse;
     irq_state("session interrupts cleared");
   endtask
 
+  // BIST_STATUS read in each cycle around the request and the grant of a session. With the
+  // trailer sampled at edge t, node k raises its request in cycle t+k+3 and holds its grant
+  // from cycle t+k+4.
+  task sched_cycles();
+    for (int offset = 2; offset <= 5; offset++) begin
+      enf_packet packet = mbist_setup_packet(Enabled, 32'h1, 1);
+      enf_apb_result result;
+      enf_tp_mark mark;
+      enf_word_t expected;
+      enf_word_t care;
+      longint header_edge;
+      longint trailer_edge;
+      env.begin_case($sformatf("BIST_STATUS in cycle %0d after an MBIST trailer", offset));
+      env.driver.wait_idle();
+      @(negedge env.vif.clk);
+      #1;
+      header_edge = longint'(cycle_count) + 2 + 24;
+      trailer_edge = header_edge + longint'(packet.length) + 1;
+      env.driver.push_idle(24);
+      mark = env.send(packet, 0);
+      env.apb.transfer(1'b0, 16'h0054, '0, result, trailer_edge + Enabled + offset, 1'b1);
+      check(mark.driven && longint'(mark.sample_edge) == header_edge &&
+            longint'(result.complete_edge) - 1 == trailer_edge + Enabled + offset, $sformatf(
+            "MBIST header at edge %0d and BIST_STATUS read in cycle %0d, planned for %0d and %0d",
+            mark.sample_edge, result.complete_edge - 1, header_edge,
+            trailer_edge + Enabled + offset));
+      case (offset)
+        2: expected = '0;
+        3: expected = 32'h0001_0000;
+        default: expected = {8'h00, 6'(Enabled + 1), 1'b0, 1'b0, 7'd1, 9'd1};
+      endcase
+      check(result.rdata[17:0] == expected[17:0] && (offset < 4 || result.rdata == expected),
+            $sformatf("BIST_STATUS in cycle %0d after the trailer is %08h, expected %08h", offset,
+                      result.rdata, expected));
+      model_sync();
+      env.model.bist_status_at(longint'(result.complete_edge) - 1, expected, care);
+      check(care == '1 && result.rdata == expected, $sformatf(
+            "BIST_STATUS in cycle %0d after the trailer is %08h, the model %08h (care %08h)",
+            offset, result.rdata, expected, care));
+      if (care == '1 && (expected[15:9] != '0 || expected[16])) sched_reads_exact++;
+      wait_sessions(1 << Enabled);
+      write_reg(16'h040, 32'h10);
+    end
+  endtask
+
   // unicast sessions move the pointer past their node, a capped broadcast past the last node
   task scheduler();
     enf_word_t status;
     bit slverr;
+    sched_cycles();
     env.begin_case("scheduler pointer after a long session");
     void'(env.send(mbist_setup_packet(LongNode, 1 << LongMemory, 4), 2));
     env.settle();
@@ -392,6 +471,7 @@ class enf_test_regs_irq extends enf_test_fuse;
     do read_reg(16'h054, status, slverr); while (status[15:9] == '0);
     repeat (20) @(negedge env.vif.clk);
     expect_sched(4, 1, 1'b1, 1, "capped broadcast, first grant");
+    expect_bist_status("capped broadcast, first grant");
     wait_sessions((1 << TestedNodes) - 1);
     irq_state("capped broadcast ended");
     read_reg(16'h054, status, slverr);
@@ -415,6 +495,8 @@ class enf_test_regs_irq extends enf_test_fuse;
     node_sources();
     memory_sources();
     scheduler();
+    check(sched_reads_exact != 0, "no BIST_STATUS read was compared in full while a session ran");
+    note($sformatf("BIST_STATUS compared in full %0d times while sessions ran", sched_reads_exact));
     whole_state("end");
     if ($test$plusargs("empty_session_capture")) empty_session_capture();
   endtask

@@ -61,7 +61,6 @@ class enf_test_regs_reset extends enf_test_ctrl;
 
     // a value that the reset must clear
     write_node(node, 8, previous);
-    regs.cfg_stage[node][0] = previous;
     env.settle();
 
     reset_core();
@@ -74,12 +73,14 @@ class enf_test_regs_reset extends enf_test_ctrl;
           result.complete_edge - release_edge,
           open_cycle + env.node_count + 3
           ));
-    if (write) regs.cfg_stage[node][0] = staged;
-    else begin
-      check(result.rdata == regs.cfg_stage[node][0], $sformatf(
-            "%s: data %08h, expected %08h", what, result.rdata, regs.cfg_stage[node][0]));
+    model_sync();
+    if (write) begin
+      check(env.model.cfg_stage(int'(node), 0) == staged, $sformatf(
+            "%s: the model holds %08h", what, env.model.cfg_stage(int'(node), 0)));
+    end else begin
+      check(result.rdata == '0, $sformatf("%s: data %08h, expected 0", what, result.rdata));
     end
-    expect_reg(addr, regs.cfg_stage[node][0], {what, ", read back"});
+    expect_reg(addr, env.model.cfg_stage(int'(node), 0), {what, ", read back"});
     wait_fuse_idle();
   endtask
 

@@ -141,19 +141,11 @@ class enf_test_repair_state extends enf_test_fuse_repair;
     return word;
   endfunction
 
-  // REPAIR action through register ACTION, which the model takes as the node does
+  // REPAIR action through register ACTION, which the model takes from the write
   task apb_action(input int unsigned node, input enf_word_t data);
     write_node(node, NodeRegAction, data);
     env.settle();
     model_sync();
-    foreach (env.model.worlds[w]) begin
-      enf_mem_node state = env.model.worlds[w].mem[node];
-      state.words[0] = data;
-      if (state.action(env.model.next_cycle) == REPAIR_CLEAR_RESULTS) begin
-        enf_mem_hooks::clear_scan_results(env.model.worlds[w].scan[node]);
-      end
-    end
-    env.fuse.refresh();
   endtask
 
   function void packet_action(input int unsigned node, input int unsigned code);
@@ -165,7 +157,6 @@ class enf_test_repair_state extends enf_test_fuse_repair;
     write_node(node, NodeRegStoreRemove, {20'h0, mask, 3'b000, 5'(m)});
     env.settle();
     model_sync();
-    foreach (env.model.worlds[w]) env.model.worlds[w].mem[node].store_remove(m, mask);
   endtask
 
   task power_cycle(input int unsigned node);
@@ -181,7 +172,6 @@ class enf_test_repair_state extends enf_test_fuse_repair;
     env.settle();
     node_lost[node] = 1'b1;
     node_irq_seen[node][8] = 1'b1;
-    regs.cfg_stage[node] = '{default: '0};
   endtask
 
   task disable_cycle(input int unsigned node);

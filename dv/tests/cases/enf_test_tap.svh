@@ -846,7 +846,6 @@ class enf_test_ports extends enf_test_ctrl;
     env.driver.wait_idle();
     node_powered[node] = 1'b0;
     node_lost[node] = 1'b1;
-    regs.cfg_stage[node] = '{default: '0};
     axis_drained("AXI4-Stream packets across the power-off");
     repeat (env.node_count + 400) @(negedge env.vif.clk);
     packets.push_back(stream);

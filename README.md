@@ -170,17 +170,19 @@ no layout has been run.
   `top_ports_handover`, `top_axis_throughput`), never under random traffic. A test-port word
   that a lock to another port refuses while no port owns the ring has no outcome in the
   specification, and the `TAPSTATUS` FIFO level is not defined to the word.
-- A `CFG_COMMIT` through the node window is not tested at the top level, because the reference
-  model takes configurations from CFG packets only, and node interrupt bit 7 from a session
-  stopped by a disable is not read through `IRQ_STATUS` at the top level.
+- `top_cfg_window` fails and is listed as known, because a `CFG_COMMIT` write is in force one
+  cycle later than the specification gives (section Node configuration). With the write reaching
+  the node in cycle r, a CAPTURE header in the node's hop register in cycle r+1 is ignored under
+  the old configuration, and only one in cycle r+2 runs. A `CFG_COMMIT` that reaches the node in
+  the cycle in which a CFG trailer is in its hop register therefore leaves the staged
+  configuration in force instead of the packet's (section Requests that meet).
 - `syn/enf_top.sdc` declares `clk` and `tck` asynchronous and sets no maximum delay on the gray
   pointers of the TAP FIFO, so their skew is not bounded when a layout is made. The ingress
   credit counter stops at 96, so a credit returned while it is full is caught only by the
   bound checker.
 - The reference model resets a powered-off partition only when the next ring word passes that
   node, so register reads in between would see stale status bits 17 and 18. The tests send a
-  status frame after each power cycle. The model does not take register `ACTION` or
-  `STORE_REMOVE` writes, which the tests apply to it by hand.
+  status frame after each power cycle.
 - At the top level the exhaustive allocator's verdict for each memory is printed but not
   asserted. The repair invariant (a repairable result covers every logged fail with free spares
   only, and a flagged memory gets no slot) is asserted there by `enf_repair_invariant.svh`.
@@ -188,10 +190,10 @@ no layout has been run.
   before its first prefix word, nor either packet by a power-off.
 - `top_scan_lost` drops the stream of a powered-off tile but still sends its capture, so it
   does not lose both as review finding R6 describes.
-- While MBIST sessions run, only the scheduler pointer of `BIST_STATUS` is compared with the
-  model, and a session stopped by a disable before its grant leaves the pointer unchecked. The
-  register model raises a node's scheduler request one cycle later than the specification,
-  which that loose compare hides.
+- While MBIST sessions run, `BIST_STATUS` is compared in full only until the first cycle in
+  which a granted session could have released its grant, because the model learns that a
+  session ended only when the test sees it end. After that only the scheduler pointer is
+  compared, and a session stopped by a disable before its grant leaves the pointer unchecked.
 - The memory model takes a session's lanes from the cap in force when the session is accepted,
   so a test that changes the cap while sessions wait sets the lanes itself, and it takes a
   disable that comes after the last memory's end, before the test reads the node, as a stop.
