@@ -261,8 +261,11 @@ class enf_irq_model;
     return total;
   endfunction
 
+  // a node requests without a grant in the cycle that the scheduler has reached
   function bit waiting();
-    for (int unsigned k = 0; k < node_count; k++) if (request[k] != 0 && grant[k] == 0) return 1'b1;
+    for (int unsigned k = 0; k < node_count; k++) begin
+      if (request[k] != 0 && grant[k] == 0 && request_cycle[k] <= sched_cycle) return 1'b1;
+    end
     return 1'b0;
   endfunction
 

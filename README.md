@@ -171,11 +171,11 @@ no layout has been run.
   that a lock to another port refuses while no port owns the ring has no outcome in the
   specification, and the `TAPSTATUS` FIFO level is not defined to the word.
 - `top_cfg_window` fails and is listed as known, because a `CFG_COMMIT` write is in force one
-  cycle later than the specification gives (section Node configuration). With the write reaching
-  the node in cycle r, a CAPTURE header in the node's hop register in cycle r+1 is ignored under
-  the old configuration, and only one in cycle r+2 runs. A `CFG_COMMIT` that reaches the node in
-  the cycle in which a CFG trailer is in its hop register therefore leaves the staged
-  configuration in force instead of the packet's (section Requests that meet).
+  cycle later than the specification gives (specification, section Node configuration). With
+  the write reaching the node in cycle r, a CAPTURE header in the node's hop register in cycle
+  r+1 meets the old configuration, and only one in cycle r+2 runs. A `CFG_COMMIT` that reaches
+  the node in the cycle in which a CFG trailer is in its hop register therefore leaves the staged
+  configuration in force instead of the packet's (specification, section Requests that meet).
 - `syn/enf_top.sdc` declares `clk` and `tck` asynchronous and sets no maximum delay on the gray
   pointers of the TAP FIFO, so their skew is not bounded when a layout is made. The ingress
   credit counter stops at 96, so a credit returned while it is full is caught only by the
