@@ -1,5 +1,4 @@
-// nodes configured through CFG_STAGE0 to CFG_STAGE2 and CFG_COMMIT, then streamed to, with a
-// refused commit, a commit that meets a CFG trailer, and staged words lost with the power
+// node configuration through the staged registers and CFG_COMMIT
 class enf_test_cfg_window extends enf_test_scan_base;
   localparam int Group = 2;
 
