@@ -108,12 +108,14 @@ The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and 
 held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876 cycles
 against a stall limit of 1,024 with no abort (`top_axis_throughput`, eight nodes, `make test`).
 
-A clean clone of this version passed `.ci/run` with an empty home folder on an otherwise idle
-8-core machine in 18.5 minutes: lint, elab and test under one make took 861 s from their common
-start (lint ended at 93 s and elab at 85 s; 120 passed, 0 failed, no known failures), then the
-mutants 243 s (27 killed, 1 proved equivalent, 2 waived). Most of the test step is the build of
-the five top-level images, about 410 s each side by side, and the 64-node tests behind the
-default image, of which `top_mbist_example` is the longest (184 s in that run).
+A clean clone of this version passed `.ci/run` with an empty home folder in 26.3 minutes on an
+8-core machine that other builds shared (load average 9 to 20 during the run). Lint, elab and
+test under one make took 1,227 s from their common start (lint ended at 67 s and elab at 112 s;
+122 passed, 0 failed, one known failure), then the mutants 335 s (27 killed, 1 proved
+equivalent, 2 waived) and `make formal` 10 s (11 tasks). The previous version took 18.5 minutes
+on an idle machine, with lint, elab and test in 861 s. Most of the test step is the build of
+the five top-level images, about 410 s each side by side on an idle machine, and the 64-node
+tests behind the default image, of which `top_mbist_example` is the longest.
 
 ### Synthesis
 
@@ -146,8 +148,8 @@ no layout has been run.
 ## Known issues
 
 - The CI time aim for lint, elab and test is missed: they took 861 s of wall time in the last
-  clean run against ten minutes, while the whole of `.ci/run` took 18.5 minutes against half an
-  hour (see Measured results). What remains is the C++ build of the five top-level images,
+  clean run on an idle machine against ten minutes, and 1,227 s on a shared one, while the whole
+  of `.ci/run` took 18.5 and 26.3 minutes against half an hour (see Measured results). What remains is the C++ build of the five top-level images,
   each of which compiles the whole class-based testbench again, and the 64-node tests at about
   200 to 330 cycles a second, which start only once the 64-node image is built.
 - Target 2 is measured by `make targets`, not by `make test`. Its 200 patterns are 2.47 million
