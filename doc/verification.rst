@@ -548,8 +548,9 @@ The findings of the design review keep their tests in the review tables.
        and the status header leaves the egress after 68 cycles.
      - in make test
    * - Target 2: 95 % payload efficiency
-     - ``top_efficiency_small``. The payload fraction is 0.9984.
-       ``top_efficiency`` on 64 nodes gave the same on an earlier version.
+     - ``top_efficiency`` on 64 nodes and ``top_efficiency_small`` on eight
+       nodes. The payload fraction is 0.9984 on both, with the same word
+       counts.
      - in make targets
    * - Target 3: 99 % of repairable maps repaired
      - ``bira_target3`` against the exhaustive allocator.

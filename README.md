@@ -100,7 +100,7 @@ time with kyupy 0.0.5 in a virtual environment in the build folder. The requirem
 | --- | --- | --- | --- |
 | 1. Ingress to node k | exactly k+3 cycles | k+3 for every k from 0 to 63, with 0 and 8 nodes bypassed | `make test` (`top_latency`) |
 | 1. STATUS packet to egress | within 70 cycles | 68 cycles, with 0 and 8 nodes bypassed | `make test` (`top_latency`) |
-| 2. Scan payload fraction over 200 patterns | at least 95% | 99.84% (2,469,888 of 2,473,892 words) for the example configuration with compare on, on the eight-node build of this version; the 64-node run of this version was not finished, and a 64-node run of an earlier version, before the memory-test, repair and port units, gave the same word counts | `make targets` (`top_efficiency_small`) |
+| 2. Scan payload fraction over 200 patterns | at least 95% | 99.84% (2,469,888 of 2,473,892 words) for the example configuration with compare on at 64 nodes on this version's RTL (2.47 million cycles, 2.4 hours on a shared machine); the eight-node build gives the same word counts | `make targets` (`top_efficiency`, `top_efficiency_small`) |
 | 3. BIRA repair rate | at least 99% of 10,000 maps | 10,000 of 10,000 maps (100.00%), and 2,000 of 2,000 maps with a failing applied spare, against two exhaustive allocators | `make test` (`bira_target3`) |
 | 4. Repair load | within 4,096 cycles | 3,509 cycles for a full array of 652 merges at 64 nodes in the top-level testbench (`FUSE_LOAD_CYCLES` reads 3,567); 3,568 cycles to the last merge returning at the 12-cycle read latency in the fuse testbench | `make test` (`top_fuse_target4`, `fuse_target4`) |
 
