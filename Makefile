@@ -44,6 +44,13 @@ SIM_DIR := $(BUILD)/sim
 SIM_FLAGS := --cc --exe --main --timing --assert --verilate-jobs $(VERILATOR_JOBS) -Wno-fatal \
 	--x-assign unique --x-initial unique -O2 --timescale 1ns/1ps -LDFLAGS -lz
 
+# every generated file loads the precompiled header of the whole model (140 MB for a top image)
+# before it compiles anything, which took more than half of the c++ time of a top image over its
+# 250 files, so verilator concatenates the small files into groups. it leaves the files as they
+# are where the count asked for is large for the image, so the smaller images ask for fewer.
+TOP_OUTPUT_GROUPS ?= 16
+UNIT_OUTPUT_GROUPS ?= 4
+
 # c++ optimization of the models
 SIM_OPT ?= -O1
 SIM_MAKE_FLAGS = OPT_FAST=$(SIM_OPT) OPT_SLOW= OPT_GLOBAL=-Os
@@ -222,6 +229,13 @@ $(RUNTIME_STAMP):
 SUITE_IMAGES := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$2}' $(SUITE) 2>/dev/null | sort -u)
 IMAGES := $(filter top_default,$(SUITE_IMAGES)) $(filter-out top_default,$(SUITE_IMAGES))
 
+# the test step builds the 64-node image, the test cores and the node libraries before any other
+# image (.WAIT needs gnu make 4.4). started beside them, the unit images took every job slot
+# while the node library was built, and the 64-node image and its tests then waited for whole
+# images to finish.
+FIRST_BUILDS = $(if $(filter top_default,$(SUITE_IMAGES)),$(SIM_DIR)/top_default/sim $(CORE_PATTERNS) \
+  $(sort $(foreach build,$(BUILDS),$(call node_lib,$(build))/libenf_node.a)))
+
 images: $(IMAGES:%=$(SIM_DIR)/%/sim)
 
 # benches of whole nodes with the default parameters link the node library as the top images do.
@@ -241,7 +255,7 @@ unit_libraries = $(if $(filter $(1),$(UNIT_NODE_BENCHES)),$(call node_lib,defaul
 
 $(SIM_DIR)/unit_%/sim: $(RUNTIME_STAMP) $(DESIGN_DEPS) $(DV_SHARED) $$(wildcard dv/unit/$$*/*) \
   $$(call unit_libraries,$$*)
-	$(call verilate,tb_$*,$(call unit_design,$*) -f $(CHECKER_LIST) $(DV_SHARED) \
+	$(call verilate,tb_$*,--output-groups $(UNIT_OUTPUT_GROUPS) $(call unit_design,$*) -f $(CHECKER_LIST) $(DV_SHARED) \
 	  $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp))
 
 # node library
@@ -260,7 +274,8 @@ node_lib = $(SIM_DIR)/node_c$(call node_param,ENABLE_COMPARE,$(1))_b$(call node_
 
 # node_c<compare>_b<bira>. every library and its model class carry the folder's name, so that
 # one image can link two of them. the wrapper renames the module to enf_node, gets the node's
-# parameters and refuses other values.
+# parameters and refuses other values. the archive leaves out verilator's runtime, which every
+# image that links it compiles or copies in already.
 $(SIM_DIR)/node_%/libenf_node.a: $(DESIGN_DEPS)
 	@mkdir -p $(@D)
 	@rm -f $@
@@ -281,7 +296,8 @@ $(SIM_DIR)/node_%/libenf_node.a: $(DESIGN_DEPS)
 	  grep -q '^verilator_lib -module "enf_node"$$' $(@D)/enf_node_wrapper.sv || { \
 	  echo "build node_$* FAILED, the library wrapper has an unknown form"; \
 	  exit 1; }
-	+@$(MAKE) --no-print-directory -C $(@D) -f Venf_node_$*.mk $(SIM_MAKE_FLAGS) libenf_node_$*.a >> $(@D)/build.log 2>&1 || { \
+	+@$(MAKE) --no-print-directory -C $(@D) -f Venf_node_$*.mk $(SIM_MAKE_FLAGS) VK_GLOBAL_OBJS= libenf_node_$*.a \
+	  >> $(@D)/build.log 2>&1 || { \
 	  grep -E -A4 'error' $(@D)/build.log | head -n 40; \
 	  echo "build node_$* FAILED, log in $(@D)/build.log"; \
 	  exit 1; }
@@ -292,11 +308,11 @@ $(SIM_DIR)/top_%/sim: $(RUNTIME_STAMP) $$(call node_lib,$$*)/libenf_node.a $(DES
   $(wildcard dv/tb/* dv/model/* dv/tests/cases/*.svh) $(TB_FILES) $(CORE_NETLISTS)
 	@if [ ! -f $(TB_LIST) ]; then echo "build top_$* FAILED, $(TB_LIST) not found"; exit 1; fi
 	@if [ -z "$(PARAMS_$*)" ]; then echo "build top_$* FAILED, no build named $*"; exit 1; fi
-	$(call verilate,tb_top,$(addprefix -G,$(PARAMS_$*)) $(TOP_DESIGN_FILES) $(call node_lib,$*)/enf_node_wrapper.sv \
+	$(call verilate,tb_top,--output-groups $(TOP_OUTPUT_GROUPS) $(addprefix -G,$(PARAMS_$*)) $(TOP_DESIGN_FILES) $(call node_lib,$*)/enf_node_wrapper.sv \
 	  -f $(CHECKER_LIST) $(DV_SHARED) -f $(TB_LIST) $(CORE_NETLISTS) $(abspath $(call node_lib,$*)/libenf_node.a))
 
 $(SIM_DIR)/model_selftest/sim: $(RUNTIME_STAMP) rtl/enf_pkg.sv $(wildcard dv/model/*) dv/tb/enf_dpi.c
-	$(call verilate,tb_model_selftest,rtl/enf_pkg.sv $(DV_SHARED) +incdir+dv/model dv/model/enf_dv_pkg.sv \
+	$(call verilate,tb_model_selftest,--output-groups $(UNIT_OUTPUT_GROUPS) rtl/enf_pkg.sv $(DV_SHARED) +incdir+dv/model dv/model/enf_dv_pkg.sv \
 	  dv/model/tb_model_selftest.sv dv/tb/enf_dpi.c)
 
 # tests
@@ -315,7 +331,7 @@ $(foreach entry,$(TEST_PLAN),$(eval $(TEST_RESULTS)/$(call test_name,$(entry)).t
   $(SIM_DIR)/$(call test_image,$(entry))/sim $(if $(filter top_%,$(call test_image,$(entry))),$(CORE_PATTERNS))))
 
 .PHONY: test-jobs
-test-jobs: $(foreach entry,$(TEST_PLAN),$(TEST_RESULTS)/$(call test_name,$(entry)).tsv)
+test-jobs: $(FIRST_BUILDS) .WAIT $(foreach entry,$(TEST_PLAN),$(TEST_RESULTS)/$(call test_name,$(entry)).tsv)
 
 $(TEST_RESULTS)/%.tsv:
 	@$(PYTHON) dv/run_suite.py $(TEST_FLAGS) --timeout $(TEST_TIMEOUT) --plusargs +core_patterns=$(CORE_DIR) \
