@@ -59,23 +59,29 @@ def read_durations(path):
 def run_order(tests, durations, with_builds=False):
     """Longest tests first, by measured or listed durations or, for a new test, by image.
 
-    make builds the images in the order of their tests, so with_builds adds the image's build time.
+    make builds the images in the order of their tests, so with_builds adds the build time of each
+    image to its longest test, the longest chain of build and test. Added to every test of the
+    image, it would put the short tests of a top image ahead of the long unit tests.
     """
 
-    def weight(test):
+    def seconds(test):
         if test["name"] in durations:
-            seconds = durations[test["name"]]
-        elif test["image"] == "top_default":
-            seconds = 1000.0
-        elif test["image"].startswith("top_"):
-            seconds = 100.0
-        else:
-            seconds = 10.0
-        if with_builds:
-            seconds += durations.get(BUILD_PREFIX + test["image"], 0.0)
-        return seconds
+            return durations[test["name"]]
+        if test["image"] == "top_default":
+            return 1000.0
+        if test["image"].startswith("top_"):
+            return 100.0
+        return 10.0
 
-    return sorted(tests, key=weight, reverse=True)
+    weights = {test["name"]: seconds(test) for test in tests}
+    if with_builds:
+        longest = {}
+        for test in tests:
+            if weights[test["name"]] > weights.get(longest.get(test["image"]), -1.0):
+                longest[test["image"]] = test["name"]
+        for image, name in longest.items():
+            weights[name] += durations.get(BUILD_PREFIX + image, 0.0)
+    return sorted(tests, key=lambda test: weights[test["name"]], reverse=True)
 
 
 def seed_of(name):
