@@ -230,10 +230,10 @@ SUITE_IMAGES := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$2}' $(SUITE) 2>/de
 IMAGES := $(filter top_default,$(SUITE_IMAGES)) $(filter-out top_default,$(SUITE_IMAGES))
 
 # the test step builds the 64-node image, the test cores and the node libraries before any other
-# image (.WAIT needs gnu make 4.4). started beside them, the unit images took every job slot
-# while the node library was built, and the 64-node image and its tests then waited for whole
-# images to finish.
-FIRST_BUILDS = $(if $(filter top_default,$(SUITE_IMAGES)),$(SIM_DIR)/top_default/sim $(CORE_PATTERNS) \
+# image. started beside them, the unit images took every job slot while the node library was
+# built, and the 64-node image and its tests then waited for whole images to finish.
+FIRST_IMAGES := $(filter top_default,$(SUITE_IMAGES))
+FIRST_BUILDS = $(if $(FIRST_IMAGES),$(FIRST_IMAGES:%=$(SIM_DIR)/%/sim) $(CORE_PATTERNS) \
   $(sort $(foreach build,$(BUILDS),$(call node_lib,$(build))/libenf_node.a)))
 
 images: $(IMAGES:%=$(SIM_DIR)/%/sim)
@@ -316,10 +316,13 @@ $(SIM_DIR)/model_selftest/sim: $(RUNTIME_STAMP) rtl/enf_pkg.sv $(wildcard dv/mod
 	  dv/model/tb_model_selftest.sv dv/tb/enf_dpi.c)
 
 # tests
-# every test is a job of one make with the image builds, so that it starts once its image is
-# built and takes a job slot as a build does. the runner lists the tests by the build time of
-# their image and their own run time, longest first, and make builds the images in that order. a
-# test whose image or test cores did not build is reported as not run.
+# every test is a job of one make with the image builds and takes a job slot as a build does. the
+# runner lists the tests longest first, with the build time of each image added to its longest
+# test. test-jobs builds the first images, then runs their tests beside the builds of all other
+# images, and starts the other tests once every image is built (.WAIT needs gnu make 4.4). make
+# starts a test whose image is built late only on its next pass over the goals, after every job
+# further down the list, so tests mixed with builds did not start longest first. a test whose
+# image or test cores did not build is reported as not run.
 TEST_RESULTS := $(BUILD)/tests/results
 TEST_FLAGS = --suite $(SUITE) --images $(SIM_DIR) --logs $(BUILD)/tests --estimates $(SUITE_TIMES)
 ifneq ($(filter test-jobs,$(MAKECMDGOALS)),)
@@ -327,11 +330,18 @@ TEST_PLAN := $(shell $(PYTHON) dv/run_suite.py $(TEST_FLAGS) --plan)
 endif
 test_name = $(firstword $(subst :, ,$(1)))
 test_image = $(lastword $(subst :, ,$(1)))
+test_results = $(foreach entry,$(1),$(TEST_RESULTS)/$(call test_name,$(entry)).tsv)
+unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
 $(foreach entry,$(TEST_PLAN),$(eval $(TEST_RESULTS)/$(call test_name,$(entry)).tsv: \
   $(SIM_DIR)/$(call test_image,$(entry))/sim $(if $(filter top_%,$(call test_image,$(entry))),$(CORE_PATTERNS))))
+FIRST_TESTS = $(foreach entry,$(TEST_PLAN),$(if $(filter $(FIRST_IMAGES),$(call test_image,$(entry))),$(entry)))
+OTHER_TESTS = $(filter-out $(FIRST_TESTS),$(TEST_PLAN))
+OTHER_IMAGES = $(call unique,$(foreach entry,$(OTHER_TESTS),$(call test_image,$(entry))))
 
-.PHONY: test-jobs
-test-jobs: $(FIRST_BUILDS) .WAIT $(foreach entry,$(TEST_PLAN),$(TEST_RESULTS)/$(call test_name,$(entry)).tsv)
+.PHONY: test-jobs first-tests other-tests
+test-jobs: $(FIRST_BUILDS) .WAIT first-tests other-tests
+first-tests: $(call test_results,$(FIRST_TESTS))
+other-tests: $(OTHER_IMAGES:%=$(SIM_DIR)/%/sim) .WAIT $(call test_results,$(OTHER_TESTS))
 
 $(TEST_RESULTS)/%.tsv:
 	@$(PYTHON) dv/run_suite.py $(TEST_FLAGS) --timeout $(TEST_TIMEOUT) --plusargs +core_patterns=$(CORE_DIR) \
