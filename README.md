@@ -108,14 +108,14 @@ The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and 
 held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876 cycles
 against a stall limit of 1,024 with no abort (`top_axis_throughput`, eight nodes, `make test`).
 
-A clean clone of this version passed `.ci/run` with an empty home folder in 26.3 minutes on an
-8-core machine that other builds shared (load average 9 to 20 during the run). Lint, elab and
-test under one make took 1,227 s from their common start (lint ended at 67 s and elab at 112 s;
-122 passed, 0 failed, one known failure), then the mutants 335 s (27 killed, 1 proved
-equivalent, 2 waived) and `make formal` 10 s (11 tasks). The previous version took 18.5 minutes
-on an idle machine, with lint, elab and test in 861 s. Most of the test step is the build of
-the five top-level images, about 410 s each side by side on an idle machine, and the 64-node
-tests behind the default image, of which `top_mbist_example` is the longest.
+A clean clone of this version passed `.ci/run` with an empty home folder on an otherwise idle
+8-core machine in 8.2 minutes. Lint, elab and test under one make took 354 s from their common
+start (lint ended at 69 s and elab at 65 s; 122 passed, 0 failed, one known failure), then the
+mutants 127 s (27 killed, 1 proved equivalent, 2 waived) and `make formal` 9 s (11 tasks). The
+top-level images are verilated into a few grouped C++ files each, because every generated file
+loads the precompiled header of the whole model before it compiles, and the 64-node image and
+the node libraries are built before the other images so that the 64-node tests run beside those
+builds. A run of the same step pinned to two cores took about 33 minutes.
 
 ### Synthesis
 
@@ -147,11 +147,9 @@ no layout has been run.
 
 ## Known issues
 
-- The CI time aim for lint, elab and test is missed: they took 861 s of wall time in the last
-  clean run on an idle machine against ten minutes, and 1,227 s on a shared one, while the whole
-  of `.ci/run` took 18.5 and 26.3 minutes against half an hour (see Measured results). What remains is the C++ build of the five top-level images,
-  each of which compiles the whole class-based testbench again, and the 64-node tests at about
-  200 to 330 cycles a second, which start only once the 64-node image is built.
+- The testbench's BIRA checker declares a record with a queue inside its clocked block, so
+  Verilator creates and frees a queue for every lane of every node on every cycle. This costs
+  about a quarter of the run time at 64 nodes, but checks nothing less.
 - Target 2 is measured by `make targets`, not by `make test`. Its 200 patterns are 2.47 million
   bus cycles, about fifteen minutes at eight nodes and hours at 64, which does not fit the CI
   time. `make test` runs the same example configuration at 64 nodes for a few patterns
