@@ -115,7 +115,7 @@ mutants 127 s (27 killed, 1 proved equivalent, 2 waived) and `make formal` 9 s (
 top-level images are verilated into a few grouped C++ files each, because every generated file
 loads the precompiled header of the whole model before it compiles, and the 64-node image and
 the node libraries are built before the other images so that the 64-node tests run beside those
-builds. A run of the same step pinned to two cores took about 33 minutes.
+builds. An earlier `.ci/run` with the same build order, pinned to two cores, took about 33 minutes.
 
 ### Synthesis
 
