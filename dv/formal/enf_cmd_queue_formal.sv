@@ -23,7 +23,7 @@ module enf_cmd_queue_formal
   logic [   CounterWidth-1:0]                   queue_regs_overflow;
   logic                                         queue_regs_error;
 
-  logic                                         reset_seen_q;
+  logic                                         reset_seen;
   logic                                         checking;
   logic                                         packet_repair;
   logic                                         write_repair;
@@ -57,19 +57,17 @@ module enf_cmd_queue_formal
   );
 
   // the trace starts in reset
-  initial reset_seen_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   always_comb begin
-    assume (reset_seen_q || !rst_n);
+    assume (reset_seen || !rst_n);
   end
 
-  assign checking = rst_n && reset_seen_q;
+  assign checking = rst_n && reset_seen;
 
   // repair commands by arrival, the packet ahead of the write
   assign packet_repair = ingress_fuse_command.valid && !ingress_fuse_command.undefined &&

@@ -13,7 +13,7 @@ module enf_ctrl_stop_formal
   enf_ctrl_word_t                   ctrl_out_word;
   enf_ctrl_word_t                   stop_regs_access;
 
-  logic                             reset_seen_q;
+  logic                             reset_seen;
   logic                             checking;
   logic                             running_q;
   logic           [NodeIdWidth-1:0] node_id_q;
@@ -35,24 +35,25 @@ module enf_ctrl_stop_formal
   );
 
   // the trace starts in reset
-  initial reset_seen_q = 1'b0;
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen_q <= 1'b1;
-    end
     node_id_q <= node_id;
   end
 
   // the node number is wired
   always_comb begin
-    assume (reset_seen_q || !rst_n);
-    if (reset_seen_q) begin
+    assume (reset_seen || !rst_n);
+    if (reset_seen) begin
       assume (node_id == node_id_q);
     end
   end
 
-  assign checking = rst_n && reset_seen_q;
+  assign checking = rst_n && reset_seen;
 
   // reference of the previous input word and of the register answer to it
   assign in_hit = ctrl_in_word.valid &&

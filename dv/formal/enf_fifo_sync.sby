@@ -13,12 +13,13 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-depth3: read_slang enf_fifo_sync.sv enf_fifo_sync_formal.sv --top enf_fifo_sync_formal -G DEPTH=3
-depth4: read_slang enf_fifo_sync.sv enf_fifo_sync_formal.sv --top enf_fifo_sync_formal -G DEPTH=4
+depth3: read_slang enf_first_reset_monitor.sv enf_fifo_sync.sv enf_fifo_sync_formal.sv --top enf_fifo_sync_formal -G DEPTH=3
+depth4: read_slang enf_first_reset_monitor.sv enf_fifo_sync.sv enf_fifo_sync_formal.sv --top enf_fifo_sync_formal -G DEPTH=4
 prep -top enf_fifo_sync_formal
 # the witness conversion of an abc pdr counterexample fails on memory cells, so they become flops
 memory_map
 
 [files]
+../../rtl/checkers/enf_first_reset_monitor.sv
 ../../rtl/enf_fifo_sync.sv
 enf_fifo_sync_formal.sv

@@ -20,7 +20,7 @@ module enf_fifo_sync_formal #(
   logic                             push_fire;
   logic                             pop_fire;
 
-  logic                             reset_seen_q;
+  logic                             reset_seen;
   logic                             settled_q;
   logic                             checking;
   logic [     DEPTH-1:0][WIDTH-1:0] model_q;
@@ -48,19 +48,17 @@ module enf_fifo_sync_formal #(
   assign pop_fire  = pop_valid && pop_ready;
 
   // the trace starts in reset
-  initial reset_seen_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   always_comb begin
-    assume (reset_seen_q || !rst_n);
+    assume (reset_seen || !rst_n);
   end
 
-  assign checking = rst_n && reset_seen_q;
+  assign checking = rst_n && reset_seen;
 
   // first edge after reset
   always_ff @(posedge clk or negedge rst_n) begin

@@ -12,10 +12,11 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang enf_pkg.sv enf_ingress_pkg.sv enf_ingress_header.sv enf_ingress_owner.sv enf_ingress_frame.sv enf_ingress_owner_formal.sv --top enf_ingress_owner_formal
+read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_ingress_pkg.sv enf_ingress_header.sv enf_ingress_owner.sv enf_ingress_frame.sv enf_ingress_owner_formal.sv --top enf_ingress_owner_formal
 prep -top enf_ingress_owner_formal
 
 [files]
+../../rtl/checkers/enf_first_reset_monitor.sv
 ../../rtl/enf_pkg.sv
 ../../rtl/enf_ingress_pkg.sv
 ../../rtl/enf_ingress_header.sv

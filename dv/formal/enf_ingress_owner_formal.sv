@@ -40,7 +40,7 @@ module enf_ingress_owner_formal
   logic                                frame_owner_hold;
   logic                                frame_owner_spend;
 
-  logic                                reset_seen_q;
+  logic                                reset_seen;
   logic                                checking;
   logic                                test_port_accept;
   enf_owner_e                          grant_expected;
@@ -105,21 +105,19 @@ module enf_ingress_owner_formal
   );
 
   // the trace starts in reset
-  initial reset_seen_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   // the released flag of the ingress reset synchronizer follows its reset output
   always_comb begin
-    assume (reset_seen_q || !rst_n);
+    assume (reset_seen || !rst_n);
     assume (rst_released == rst_n);
   end
 
-  assign checking = rst_n && reset_seen_q;
+  assign checking = rst_n && reset_seen;
 
   assign test_port_accept = tp_in_valid && owner_current == OWNER_TEST_PORT;
 

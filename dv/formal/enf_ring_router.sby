@@ -12,10 +12,11 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang enf_pkg.sv enf_sync.sv enf_reset_sync.sv enf_ring_router.sv enf_ring_router_formal.sv --top enf_ring_router_formal
+read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_sync.sv enf_reset_sync.sv enf_ring_router.sv enf_ring_router_formal.sv --top enf_ring_router_formal
 prep -top enf_ring_router_formal
 
 [files]
+../../rtl/checkers/enf_first_reset_monitor.sv
 ../../rtl/enf_pkg.sv
 ../../rtl/enf_sync.sv
 ../../rtl/enf_reset_sync.sv

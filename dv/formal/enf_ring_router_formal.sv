@@ -32,7 +32,7 @@ module enf_ring_router_formal
   logic                                 router_regs_available;
   logic                                 router_regs_partition_on;
 
-  logic                                 reset_seen_q;
+  logic                                 reset_seen;
   logic                                 checking;
   logic                                 running_q;
   logic           [    NodeIdWidth-1:0] node_id_q;
@@ -78,22 +78,23 @@ module enf_ring_router_formal
   );
 
   // the trace starts in reset
-  initial reset_seen_q = 1'b0;
+  enf_first_reset_monitor u_first_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen_q <= 1'b1;
-    end
     node_id_q <= node_id_i;
   end
 
-  assign checking  = rst_n && reset_seen_q;
+  assign checking  = rst_n && reset_seen;
   assign in_header = enf_header_t'(ring_in_word.data);
 
   // the node number is wired, and the ring carries whole packets
   always_comb begin
-    assume (reset_seen_q || !rst_n);
-    if (reset_seen_q) begin
+    assume (reset_seen || !rst_n);
+    if (reset_seen) begin
       assume (node_id_i == node_id_q);
     end
     if (checking) begin
