@@ -225,14 +225,13 @@ $(RUNTIME_STAMP):
 	@grep -hE '$(RUNTIME_SWITCHES)' $(@D)/Venf_runtime.mk $(@D)/Venf_runtime_classes.mk > $(@D)/switches
 	@touch $@
 
-# the 64-node image is the longest build, so it is started first
 SUITE_IMAGES := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$2}' $(SUITE) 2>/dev/null | sort -u)
-IMAGES := $(filter top_default,$(SUITE_IMAGES)) $(filter-out top_default,$(SUITE_IMAGES))
 
 # the test step builds the 64-node image, the test cores and the node libraries before any other
 # image. started beside them, the unit images took every job slot while the node library was
 # built, and the 64-node image and its tests then waited for whole images to finish.
 FIRST_IMAGES := $(filter top_default,$(SUITE_IMAGES))
+IMAGES := $(FIRST_IMAGES) $(filter-out $(FIRST_IMAGES),$(SUITE_IMAGES))
 FIRST_BUILDS = $(if $(FIRST_IMAGES),$(FIRST_IMAGES:%=$(SIM_DIR)/%/sim) $(CORE_PATTERNS) \
   $(sort $(foreach build,$(BUILDS),$(call node_lib,$(build))/libenf_node.a)))
 
