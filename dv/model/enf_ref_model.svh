@@ -998,7 +998,7 @@ class enf_model_world;
       if (!ring_valid && !written) continue;
       catch_up(k, latch);
 
-      // A write that reaches the node in the cycle before the word's latch edge commits a
+      // a write that reaches the node in the cycle before the word's latch edge commits a
       // configuration that the word already sees as a header, and an ACTION request of that
       // cycle comes after a REPAIR or MBIST trailer that the node takes at the same time.
       foreach (writes[i]) if (writes[i].node == k) cfg_register(k, latch, writes[i]);
