@@ -2,10 +2,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-only faults that they could show with a failing case. Every finding below is
-fixed in Enif-PSN architecture or in Enif-PSN interface specification.
+The design was reviewed before design work began, by reviewers who had taken
+no part in it. They worked concrete cases through it and reported only faults
+that they could show with a failing case. Every finding below is closed by a
+rule of Enif-PSN interface specification, and the fix column states that rule.
 
 First review
 ============
@@ -110,12 +110,13 @@ First review
      - ``top_mbist_cap``, ``top_mbist_power``, ``sched_random``,
        ``sched_long`` and ``mbist_random``
    * - R9
-     - The example configuration of the requirements (8-bit slice, 64 chains,
-       div 8, compare on) needed 192 bits a shift and got 64, so every node
+     - The example configuration (8-bit slice, 64 chains, div 8, compare on)
+       needed 192 bits a shift and got 64, so every node
        refused it and the payload-efficiency run carried no data.
      - high
      - Expected and mask data come from fields of their own in the same
-       words, so the example uses 24 bits at div 8.
+       words, so the example uses 24 bits at div 8 (Enif-PSN interface
+       specification, section Example configuration).
      - ``top_scan_example`` (the example configuration with compare on at
        64 nodes, three patterns) and ``top_efficiency`` in make targets
    * - R10
@@ -135,8 +136,7 @@ First review
 Second review
 =============
 
-A second review of the plan, under the same rules, found six more cases. Each
-is closed by a rule of Enif-PSN interface specification.
+A second review, under the same rules, found six more cases.
 
 .. list-table::
    :header-rows: 1

@@ -25,10 +25,6 @@ Scan chains, partition clock gates, SRAMs with their spare rows and columns and
 the eFuse macro are testbench models. This specification gives the timing that
 those models must present at their digital interfaces.
 
-This specification refines Enif-PSN architecture. Each place where it departs
-from the architecture says so and gives the reason, and the departures are
-collected at the end.
-
 Clocks
 ------
 
@@ -686,10 +682,8 @@ A STREAM payload starts with two prefix words, followed by shift data.
      - reserved
      - Zero.
 
-Nodes ignore the reserved prefix bits. The second prefix word departs from
-Enif-PSN architecture, section Packets, which gives a one-word prefix. It lets
-a node prove that every segment of a pattern arrived in order (see Pattern
-validity).
+Nodes ignore the reserved prefix bits. The second prefix word lets a node
+prove that every segment of a pattern arrived in order (see Pattern validity).
 
 A pattern can span several STREAM packets (segments), and its shifts are
 numbered from 0 across them. The shift-data word i of a segment belongs to
@@ -767,11 +761,9 @@ so does that of the words of shift ``chain_length + R`` and later. Words at the
 end of a segment that do not fill a shift follow the same rule by their shift
 number.
 
-This departs from Enif-PSN architecture, section Scan path, where returned data
-trails the stimulus by exactly one shift. The unload bits of a shift are known
-only after the previous shift's pulse, and with fewer than 8 words per shift
-the words of the next shift pass the node before that, so the lag is raised to
-at least 8 words.
+The lag is at least 8 words rather than one shift. The unload bits of a shift
+are known only after the previous shift's pulse, and with fewer than 8 words
+per shift the words of the next shift pass the node before that.
 
 Every segment in sequence returns its unload bits, also when its
 ``unload_valid`` bit is low or its pattern is unobserved, so the tester always
@@ -926,10 +918,9 @@ whichever is later. This covers the compare pipeline and 16 log entries at one
 a cycle with margin. P is at most T+1 unless the last shift is held through a
 capture window (see Shifts), so the settle time is T+32 for a tester that keeps
 the minimum capture gap. A STATUS header that reaches the node at or after the
-settle time of the last STREAM packet reports every result of that packet. This
-departs from Enif-PSN architecture, section Data ring, which lets a STATUS
-frame follow a STREAM packet directly, because the verdict of the last shifts
-can be applied after the frame has passed.
+settle time of the last STREAM packet reports every result of that packet. A
+frame that follows a STREAM packet more closely can pass the node before the
+verdict of the last shifts is applied.
 
 The ``results_pending`` bit of the node status word is set while any result of
 a packet awaits its verdict or the log queue is not empty, so a frame that
@@ -1597,10 +1588,9 @@ applied after it. A partition power-off loses the result store, and
 ``results_lost`` reports it.
 
 The unrepairable flag is kept in the always-on part beside the repair register,
-and only REPAIR action 2 and a core reset clear it. This departs from Enif-PSN
-architecture, section Memory test and repair, which keeps the flag with the
-BIRA results in the partition, where a power cycle would lose it and a later
-burn could write a partial repair for the memory.
+and only REPAIR action 2 and a core reset clear it. Kept with the BIRA results
+in the partition, the flag would be lost over a power cycle, and a later burn
+could write a partial repair for the memory.
 
 REPAIR actions
 --------------
@@ -1720,8 +1710,7 @@ holds the complement of its own length, so it is a cut header or, when no bit
 had blown yet, an end. The complement thus keeps the loader from trusting a
 length with a missing bit, and a cut header costs one word of the array. A bad
 header holds a bit that no burn programs at that point, such as a done bit
-beside a wrong complement, so its length cannot be trusted at all. This
-refines Enif-PSN architecture, section Memory test and repair.
+beside a wrong complement, so its length cannot be trusted at all.
 
 The record words form one bit stream, in which stream bit b is bit ``b mod 32``
 of record word ``b / 32``. Records follow one another without gaps, and the
@@ -1841,10 +1830,9 @@ in cycle d+5, and the session ends, with ``mbist_busy`` falling, once that
 result is stored (see Test scheduler and BIRA). A command therefore starts in
 cycle d+11 or later, and its first access finds the session over and every
 result stored. While a repair command is queued or running the scheduler grants
-no session. Enif-PSN architecture, section Memory test and repair, does not
-order these commands against MBIST. They are ordered here because a burn, a
-load or a soft repair that ran during a test would change slots that the BIRA
-has counted as taken or free.
+no session. The commands are ordered against MBIST because a burn, a load or a
+soft repair that ran during a test would change slots that the BIRA has counted
+as taken or free.
 
 The queue level counts waiting commands only, so four commands can wait while
 a fifth runs. A repair command that finds four waiting is dropped and counted
@@ -1897,9 +1885,7 @@ fuses and every burned slot is merged into its repair register with its
 address and fused bit set. After a record's merges the distributor removes the
 record's slots from the result store with ``STORE_REMOVE``, using the record's
 whole slot mask, and removing a slot that was not pending has no effect. A
-burned slot can thus never look free to a later test. This orders the step
-that Enif-PSN architecture, section Memory test and repair, gives as marking
-the slots fused.
+burned slot can thus never look free to a later test.
 
 A core reset can cut a burn short at any point. The load after the reset finds
 the block in one of the states below, and the next burn starts at the end of
@@ -2745,10 +2731,9 @@ power-on was taken.
 
 ``results_lost`` stays set, across further power cycles, until a unicast STATUS
 frame with ``clear_lost`` and a good trailer passes the available node, until
-APB clears it in node register ``INFO``, or until a core reset. This departs
-from Enif-PSN architecture, section Data ring, which does not report a power
-cycle. A tile that power-cycles during a scan run loses results that its status
-could not otherwise show as missing.
+APB clears it in node register ``INFO``, or until a core reset. A tile that
+power-cycles during a scan run loses results that its status could not
+otherwise show as missing.
 
 Node enable
 -----------
@@ -2793,38 +2778,41 @@ The top has the same ports in every build.
        ``axis_out_tvalid`` stay low and ``axis_out_tdata`` and
        ``axis_out_tlast`` are zero.
 
-Relation to the architecture
-============================
+Example configuration
+=====================
+
+The example configuration is the reference use of the block at its full size
+(``NODE_COUNT`` 64), and the payload-efficiency figure is measured on it. Its
+operations are these.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 60
 
-   * - Architecture section
-     - Departure or refinement, and reason
-   * - Packets
-     - The STREAM prefix has a second word with the segment's start shift, so
-       that a missing or bad segment invalidates its pattern.
-   * - Scan path
-     - Returned data trails by more than one shift when ``div`` is small,
-       because a shift's unload bits are known too late for the next shift.
-   * - Data ring
-     - STATUS frames need a settle time after a STREAM trailer, and the node
-       status word has ``results_pending``.
-   * - Memory test and repair
-     - The unrepairable flag is always on, beside the repair register.
-   * - Memory test and repair
-     - Repair commands queue and hold MBIST grants, and burned slots are
-       merged, as read back from the fuses, before they leave the result
-       store.
-   * - Memory test and repair
-     - A block header carries the complement of its length.
-   * - Data ring
-     - Nodes report a power cycle with the always-on ``results_lost`` bit.
-   * - Storage
-     - The burn keeps its records in a 256-word RAM of 8,192 bits behind the
-       RAM wrapper, because the header, programmed first, needs the length of
-       the whole record stream.
-   * - Memory test and repair
-     - A header that a core reset cut short is recognised by its complement
-       and walked over as one word, so a later load and burn go on past it.
+   * - Operation
+     - Packets and settings
+   * - ``cfg node=0..47 slice=0:8 chains=64 len=1536 div=8``
+     - One CFG packet for each of nodes 0 to 47 (the tiles) in compare mode,
+       width 8, stimulus field at bit 0, expected field at bit 8, mask field at
+       bit 16, 64 chains of 1,536 shifts, ``div`` 8, member of group 0. A shift
+       thus takes 8 words and carries 64 bits of each field. Bits 31:24 of the
+       word are left to the other 16 partitions.
+   * - ``stream group=tiles patterns=200 compare=on``
+     - 200 patterns, each one STREAM packet to group 0 that loads pattern N and
+       unloads pattern N-1, with a load-only first packet and an unload-only
+       last packet.
+   * - ``capture pulses=2``
+     - One CAPTURE packet after every STREAM packet but the last, with
+       ``se_settle`` 4, two pulses and a pulse spacing of 2, sent at the
+       minimum capture gap (section Capture).
+   * - ``mbist nodes=all alg=marchc- bg=solid,checker concurrent=4``
+     - One broadcast MBIST packet selecting all 32 memories of every node,
+       March C-, the solid and checkerboard backgrounds, and a lane count of 4.
+   * - ``repair analyze``, ``repair burn``, ``repair load src=fuse``
+     - CTRL packets with repair commands 1, 2 and 3 (section Command queue).
+   * - ``status node=17``
+     - A unicast STATUS frame to node 17.
+
+The payload fraction counts every word that the test port sends from the first
+STREAM header to the last STREAM trailer, headers, CRC words and capture gaps
+included, and must be at least 95 % over the 200 patterns.

@@ -117,8 +117,8 @@ Stimulus
 ========
 
 The generator draws operations from a grammar that follows the packet
-operations of the requirements (``cfg``, ``stream``, ``capture``, ``mbist``,
-``repair``, ``status``, ``ctrl``) together with idle gaps, and in negative
+operations of the example configuration (``cfg``, ``stream``, ``capture``,
+``mbist``, ``repair``, ``status``, ``ctrl``) together with idle gaps, and in negative
 streams also power cycles and enable changes. A positive stream is legal by
 construction. A negative stream replaces one production of a positive stream
 with a header error (one kind or several at once), a bad CRC, a stall that
@@ -175,7 +175,8 @@ Target 2 is the number of shift-data words divided by the number of test-port
 cycles from the first STREAM header of a 200-pattern run to the last word of
 its last STREAM packet, so headers, prefixes, trailers, CAPTURE packets and
 capture gaps count against it. ``top_efficiency`` measures it on the default
-build, in the example configuration of the requirements with compare on and
+build, in the example configuration (Enif-PSN interface specification, section
+Example configuration) with compare on and
 chain models as indexed buffers, and ``top_efficiency_small`` on the eight-node
 build, where every node is a tile and the packets have the same word counts.
 The 2.47 million cycles take about fifteen minutes at eight nodes and hours at
@@ -239,10 +240,10 @@ The following tests run on the 64-node default build:
 
 * ``top_latency``, target 1 for every node k of 64,
 * ``top_fuse_target4``, target 4 with the full fuse array at 64 nodes,
-* ``top_mbist_example``, the ``mbist nodes=all`` operation of the
-  requirements,
-* ``top_scan_example``, the ``cfg node=0..47`` example of the requirements
-  with a partition outside the tile group,
+* ``top_mbist_example``, the ``mbist nodes=all`` operation of the example
+  configuration,
+* ``top_scan_example``, the ``cfg node=0..47`` operation of the example
+  configuration with a partition outside the tile group,
 * ``top_random_seed1``, random traffic over the full ring.
 
 The scan tests place the chain models according to the node count and check
@@ -652,8 +653,8 @@ The findings of the design review keep their tests in the review tables.
        algorithm, MATS+, single- and two-port memories),
        ``top_mbist_refusals`` (every refusal, bad trailers, STREAM and
        CAPTURE ignored in a session), ``top_mbist_power`` (power cycles and a
-       disable in a session), ``top_mbist_example`` (the requirements'
-       ``mbist`` operation on every node, soft repair and a second run),
+       disable in a session), ``top_mbist_example`` (the ``mbist`` operation
+       of the example configuration on every node, soft repair and a second run),
        ``top_mbist_cap`` (three nodes of four lanes under a cap of eight) and
        ``top_mbist_ignored`` (STREAM and CAPTURE packets ignored in a session
        with good and bad trailers, a first segment ignored and its later

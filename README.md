@@ -73,8 +73,8 @@ undriven or multiply driven net. `make test` builds the unit and top-level testb
 assertions on, runs the suite in `dv/tests/suite.txt` from random initial state on fixed seeds,
 and prints one `N passed, N failed` line and the figures of targets 1, 3 and 4. Most top-level
 tests run on an eight-node build with every feature (`top_small`). The default 64-node build
-runs the tests that need the full ring: targets 1 and 4, the requirements' scan and memory-test
-examples and one random run. `make mutants` applies each row of `dv/mutants/mutants.tsv` to a
+runs the tests that need the full ring: targets 1 and 4, the scan and memory-test operations of
+the example configuration (specification, section Example configuration) and one random run. `make mutants` applies each row of `dv/mutants/mutants.tsv` to a
 copy of the RTL, runs the row's test against it, and proves rows marked equivalent again with
 eqy. `make targets` runs the target-2 measurement, which is kept out of `make test` for its run
 time. `make formal` proves five property sets with SymbiYosys, on the synchronous FIFO, the
