@@ -31,6 +31,7 @@ module enf_bira_checker
   bit              tracking;
   test_t           current;
   test_t           flight       [$];
+  test_t           result_test;
   logic            done_tracked;
 
   enf_first_reset_monitor u_first_reset_monitor (
@@ -158,20 +159,25 @@ module enf_bira_checker
         assert (flight.size() != 0)
         else $error("result without a completed test");
         if (flight.size() != 0) begin
-          test_t test;
-          test = flight.pop_front();
+          result_test = flight.pop_front();
 
           a_result_latency :
-          assert (cycle == test.done_cycle + longint'(ResultLatency))
-          else $error("result %0d cycles after done", cycle - test.done_cycle);
+          assert (cycle == result_test.done_cycle + longint'(ResultLatency))
+          else $error("result %0d cycles after done", cycle - result_test.done_cycle);
 
           a_result_memory :
-          assert (bira_store_result.memory == test.memory)
-          else $error("result for memory %0d, tested %0d", bira_store_result.memory, test.memory);
+          assert (bira_store_result.memory == result_test.memory)
+          else
+            $error(
+                "result for memory %0d, tested %0d", bira_store_result.memory, result_test.memory
+            );
 
           a_result_failed :
-          assert (bira_store_result.failed == (test.records.size() != 0))
-          else $error("failed %0b with %0d records", bira_store_result.failed, test.records.size());
+          assert (bira_store_result.failed == (result_test.records.size() != 0))
+          else
+            $error(
+                "failed %0b with %0d records", bira_store_result.failed, result_test.records.size()
+            );
 
           a_unrepairable_empty :
           assert (bira_store_result.repairable || bira_store_result.slots == '0)
@@ -179,15 +185,15 @@ module enf_bira_checker
 
           // new slots only on spares that were free at the start, so none is taken twice
           a_new_slots_free :
-          assert ((slot_enables(bira_store_result.slots) & ~test.free) == '0)
+          assert ((slot_enables(bira_store_result.slots) & ~result_test.free) == '0)
           else
             $error(
                 "memory %0d: new slots %b, free %b",
-                test.memory,
+                result_test.memory,
                 slot_enables(
                     bira_store_result.slots
                 ),
-                test.free
+                result_test.free
             );
 
           for (int unsigned slot = 0; slot < RepairSlots; slot++) begin
@@ -195,12 +201,12 @@ module enf_bira_checker
             assert (!slot_enable(
                 bira_store_result.slots, slot
             ) || !slot_overridden(
-                test, bira_store_result.slots, slot
+                result_test, bira_store_result.slots, slot
             ))
             else
               $error(
                   "memory %0d: new slot %0d loses to an enabled slot of address %0d",
-                  test.memory,
+                  result_test.memory,
                   slot,
                   slot_address(
                       bira_store_result.slots, slot
@@ -209,16 +215,18 @@ module enf_bira_checker
           end
 
           if (bira_store_result.repairable) begin
-            foreach (test.records[index]) begin
+            foreach (result_test.records[index]) begin
               a_record_covered :
-              assert (record_covered(test, bira_store_result.slots, test.records[index]))
+              assert (record_covered(
+                  result_test, bira_store_result.slots, result_test.records[index]
+              ))
               else
                 $error(
                     "memory %0d: record row %0d columns %0d %0d not covered",
-                    test.memory,
-                    test.records[index].row,
-                    test.records[index].column0,
-                    test.records[index].column1
+                    result_test.memory,
+                    result_test.records[index].row,
+                    result_test.records[index].column0,
+                    result_test.records[index].column1
                 );
             end
           end
