@@ -404,5 +404,42 @@ $(FORMAL_TARGETS): formal-%:
 synth:
 	@bash syn/synth.sh $(BUILD)/syn
 
+# gate-level checks, outside ci
+# the top is synthesized flattened, with its nodes, at one node. gates-reset starts the netlist from
+# x in icarus with the platform's cell models.
+GATES_NODE_COUNT := 1
+GATES_DIR := $(BUILD)/gates
+GATES_NETLIST := $(GATES_DIR)/results/asap7/enf/enf_top_$(GATES_NODE_COUNT)/1_2_yosys.v
+GATES_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATES_CELL_MODELS = $(wildcard $(GATES_CELLS)/*RVT*.v) $(GATES_CELLS)/empty.v
+MACRO_FILES := $(call list_files,$(MACRO_LIST))
+IVERILOG ?= iverilog
+VVP ?= vvp
+.PHONY: gates gates-synth gates-reset
+
+gates: gates-reset
+
+# the flow's own make decides whether the netlist is out of date
+gates-synth $(GATES_NETLIST): $(DESIGN_FILES) $(RTL_LIST) syn/config.mk syn/enf_top.sdc syn/gates.sh
+	@bash syn/gates.sh synth $(GATES_DIR) $(GATES_NODE_COUNT)
+
+gates-reset: $(GATES_NETLIST) dv/gates/tb_gates_reset.sv
+	@mkdir -p $(GATES_DIR)/reset
+	@for tool in $(IVERILOG) $(VVP); do \
+	  command -v $$tool > /dev/null || { echo "gates-reset: FAILED, $$tool not found"; exit 1; }; \
+	done
+	@if [ ! -f $(GATES_CELLS)/empty.v ] || [ -z "$(wildcard $(GATES_CELLS)/*RVT*.v)" ]; then \
+	  echo "gates-reset: FAILED, no ASAP7 cell models in $(GATES_CELLS)"; exit 1; fi
+	@echo "gates-reset: icarus"
+	@$(IVERILOG) -g2012 -gno-specify -s tb_gates_reset -P tb_gates_reset.NODE_COUNT=$(GATES_NODE_COUNT) \
+	  -o $(GATES_DIR)/reset/sim rtl/enf_pkg.sv dv/gates/tb_gates_reset.sv $(GATES_NETLIST) $(MACRO_FILES) \
+	  $(GATES_CELL_MODELS) > $(GATES_DIR)/reset/build.log 2>&1 || { \
+	  grep -i -m 20 error $(GATES_DIR)/reset/build.log; \
+	  echo "gates-reset: FAILED to build, log in $(GATES_DIR)/reset/build.log"; exit 1; }
+	@$(VVP) -n $(GATES_DIR)/reset/sim > $(GATES_DIR)/reset/run.log 2>&1; \
+	grep -E '^(UNKNOWN|checked|unknown|TEST)' $(GATES_DIR)/reset/run.log | head -n 60; \
+	grep -q '^TEST PASSED' $(GATES_DIR)/reset/run.log || { \
+	  echo "gates-reset: FAILED, log in $(GATES_DIR)/reset/run.log"; exit 1; }
+
 clean:
 	rm -rf $(SIM_DIR) $(BUILD)/elab $(BUILD)/tests $(BUILD)/mutants $(BUILD)/formal $(CORE_DIR)

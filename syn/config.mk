@@ -14,7 +14,13 @@ export SDC_FILE = $(ENF_HOME)/syn/enf_top.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
-ifeq ($(SYN_TOP),enf_top)
+
+# make gates takes the top flattened, with its nodes, at the ring size given here
+SYN_NODE_COUNT ?=
+ifneq ($(SYN_NODE_COUNT),)
+export FLOW_VARIANT = $(SYN_TOP)_$(SYN_NODE_COUNT)
+export VERILOG_TOP_PARAMS = NODE_COUNT $(SYN_NODE_COUNT)
+else ifeq ($(SYN_TOP),enf_top)
 export SYNTH_BLACKBOXES = enf_node
 endif
 
