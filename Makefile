@@ -405,23 +405,48 @@ synth:
 	@bash syn/synth.sh $(BUILD)/syn
 
 # gate-level checks, outside ci
-# the top is synthesized flattened, with its nodes, at one node. gates-reset starts the netlist from
-# x in icarus with the platform's cell models.
+# the top is synthesized flattened, with its nodes, at one node. gates-test runs top_unicast on the
+# netlist in verilator, with the cells' liberty functions, and gates-reset starts the netlist from x
+# in icarus with the platform's cell models. the bound checkers bind to modules that the netlist no
+# longer has, so the image leaves them out, and the top wrapper places the hop monitors on flops.
 GATES_NODE_COUNT := 1
 GATES_DIR := $(BUILD)/gates
 GATES_NETLIST := $(GATES_DIR)/results/asap7/enf/enf_top_$(GATES_NODE_COUNT)/1_2_yosys.v
+GATES_MODEL := $(GATES_DIR)/enf_top_netlist.v
+GATES_PROBE := $(GATES_DIR)/enf_gates_ring.svh
 GATES_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATES_CELL_MODELS = $(wildcard $(GATES_CELLS)/*RVT*.v) $(GATES_CELLS)/empty.v
+RTL_PACKAGES := $(filter %_pkg.sv,$(DESIGN_FILES))
 MACRO_FILES := $(call list_files,$(MACRO_LIST))
 IVERILOG ?= iverilog
 VVP ?= vvp
-.PHONY: gates gates-synth gates-reset
+.PHONY: gates gates-synth gates-test gates-reset
 
-gates: gates-reset
+gates: gates-test gates-reset
 
 # the flow's own make decides whether the netlist is out of date
 gates-synth $(GATES_NETLIST): $(DESIGN_FILES) $(RTL_LIST) syn/config.mk syn/enf_top.sdc syn/gates.sh
 	@bash syn/gates.sh synth $(GATES_DIR) $(GATES_NODE_COUNT)
+
+$(GATES_MODEL): $(GATES_NETLIST)
+	@bash syn/gates.sh model $(GATES_DIR) $(GATES_NODE_COUNT)
+
+$(GATES_PROBE): $(GATES_NETLIST) dv/gates/enf_gates_ring.py
+	@$(PYTHON) dv/gates/enf_gates_ring.py --netlist $(GATES_NETLIST) --node-count $(GATES_NODE_COUNT) \
+	  --output $@ || { echo "gates: FAILED, no ring probes"; exit 1; }
+
+# the flattened netlist took about four minutes for each group of c++ at -O1 on one core, and the
+# test runs for seconds, so the image is compiled without optimization
+$(GATES_DIR)/sim/top_gates/sim: SIM_OPT := -O0
+$(GATES_DIR)/sim/top_gates/sim: $(RUNTIME_STAMP) $(GATES_MODEL) $(GATES_PROBE) $(wildcard dv/gates/* dv/tb/* dv/model/* \
+  dv/tests/cases/*.svh) $(TB_FILES) $(CORE_NETLISTS)
+	$(call verilate,tb_top,--output-groups $(TOP_OUTPUT_GROUPS) -GNODE_COUNT=$(GATES_NODE_COUNT) \
+	  +define+ENF_GATES +define+ENF_GATES_NODE_COUNT=$(GATES_NODE_COUNT) +incdir+$(GATES_DIR) $(RTL_PACKAGES) \
+	  $(MACRO_FILES) $(GATES_MODEL) dv/gates/enf_top_wrapper.sv $(DV_SHARED) -f $(TB_LIST) $(CORE_NETLISTS))
+
+gates-test: $(GATES_DIR)/sim/top_gates/sim $(CORE_PATTERNS)
+	@$(PYTHON) dv/run_suite.py --suite dv/tests/gates.txt --images $(GATES_DIR)/sim --logs $(GATES_DIR)/tests \
+	  --jobs 1 --timeout $(TEST_TIMEOUT) --plusargs +core_patterns=$(CORE_DIR)
 
 gates-reset: $(GATES_NETLIST) dv/gates/tb_gates_reset.sv
 	@mkdir -p $(GATES_DIR)/reset

@@ -75,6 +75,8 @@ module enf_hop_monitor
 
 endmodule
 
+// the gate-level build has no node module, and its top wrapper places the monitors itself
+`ifndef ENF_GATES
 bind enf_node enf_hop_monitor u_hop_monitor (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -82,3 +84,4 @@ bind enf_node enf_hop_monitor u_hop_monitor (
     .ring_in_word (ring_in_word),
     .ring_out_word(ring_out_word)
 );
+`endif

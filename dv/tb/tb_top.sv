@@ -155,11 +155,20 @@ module tb_top
       .fuse_read_data (fuse_read_data)
   );
 
-  // Without a register block a test that disables a node overrides the top's enable vector.
+  // Without a register block a test that disables a node overrides the top's enable vector. The
+  // netlist of the gate-level build has no such vector, so a test that needs it fails there.
+`ifndef ENF_GATES
   initial begin
     wait (tb_if.node_enable_forced);
     force u_top.regs_node_enable = tb_if.node_enable[NODE_COUNT-1:0];
   end
+`else
+  initial begin
+    wait (tb_if.node_enable_forced);
+    $display("TEST FAILED the netlist has no node enable vector to force");
+    $finish;
+  end
+`endif
 
   // watchdog
   initial begin
