@@ -34,7 +34,7 @@ module tb_gates_reset
   logic [NODE_COUNT-1:0][ChainCount-1:0] scan_si;
   logic [NODE_COUNT-1:0] scan_en;
   logic [NODE_COUNT-1:0] cg_en;
-  // icarus leaves arrays of packed structs on a port unknown, so they are taken as flat vectors
+  // flat vectors, because icarus showed these ports unknown as arrays of packed structs
   logic [NODE_COUNT*MemPerNode*MemReqWidth-1:0] mem_req;
   logic [NODE_COUNT*MemPerNode*RepairWidth-1:0] mem_repair;
   logic fuse_read_en;
@@ -161,6 +161,8 @@ module tb_gates_reset
         count_data(WordWidth'(request.rd_addr));
         count_data(WordWidth'(request.wr_addr));
         count_data(request.wr_data);
+        count_data(WordWidth'({repair.row1, repair.row0}));
+        count_data(WordWidth'({repair.column1, repair.column0}));
       end
       chains = scan_si[node];
       count_data(chains[31:0]);
