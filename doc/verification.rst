@@ -480,6 +480,102 @@ the egress FIFO of 96 words is not proved at its shipped depth. The TAP
 bridge FIFO crosses two clocks and is not proved, nor are the scan host, the
 MBIST engine, the BIRA, the fuse distributor and the register block.
 
+Gate-level checks
+=================
+
+``make gates`` checks the synthesized netlist of the top and runs outside CI.
+The top is synthesized flattened, with its node, at ``NODE_COUNT`` = 1, the
+smallest ring that the specification allows and all that ``top_unicast``
+needs. The synthesis step of the OpenROAD flow for ASAP7 is run from
+``syn/config.mk`` with ``SYN_NODE_COUNT`` set, which passes the ring size
+through ``VERILOG_TOP_PARAMS`` and drops the black box of ``make synth``, so
+the netlist is the one that the flow would lay out. The step fails when the
+flow stops, when the netlist still holds an ``enf_node`` module or cell, or
+when an array above 4,096 bits is built from flops.
+
+``make gates-test`` runs ``top_unicast`` on the netlist with the top-level
+testbench and the reference model of the RTL runs, from
+``dv/tests/gates.txt``. Verilator does not take the user-defined primitives
+of the PDK's cell models, so Yosys reads the Liberty files of the flow's
+libraries, flattens the netlist into the cell functions that they give and
+writes one module. The two register-file macros are simulated by the
+project's macro model. A wrapper (``dv/gates/enf_top_wrapper.sv``) gives the
+netlist the parameters of ``enf_top``, so that ``tb_top`` instantiates it
+unchanged, and stops the run if they differ from those of the synthesis.
+Flops start from random values, as in the RTL runs.
+
+The bound checkers are left out of this image, because the modules that they
+bind to no longer exist in the netlist. The hop monitors are placed by the
+wrapper instead of being bound to the node. Their ring words and core reset
+are rebuilt from the flops that synthesis names after the ingress output
+register, the router hop register and the core reset synchronizer
+(``dv/gates/enf_gates_ring.py``), and the build fails if any of those flops
+is missing. The testbench's force of the node enable vector has nothing to
+act on in the netlist, so a test that disables a node fails there at once.
+``top_unicast`` disables none. On a scratch copy of the netlist with an
+inverter after the flop of bit 5 of the router hop register, the test failed
+with 108 failed testbench checks and 102 mismatching words in all 7 returned
+packets.
+
+``make gates-reset`` starts the same netlist from unknown values in Icarus
+Verilog with the platform's cell models (``*RVT*.v`` and ``empty.v`` of
+``verilog/stdcell``, specify blocks off). The testbench
+(``dv/gates/tb_gates_reset.sv``) holds every input idle, powers the
+partition, reports no memory present, holds ``rst_n`` and ``trst_n`` low for
+four ``tck`` periods (about 31 ``clk`` cycles) and releases both at a falling
+``clk`` edge. No cycle after the release is allowed for settling: at every
+falling ``clk`` edge of the following 200 cycles, every control output bit
+must be 0 or 1, and the run fails with a list of each bit that is not and
+the first cycle in which it was seen. The data outputs (``tdo``, the data
+buses, ``scan_si``, the memory addresses and write data, the spare addresses,
+``fuse_addr`` and ``fuse_bit``) are counted but do not fail the check. On a
+scratch copy of the netlist in which the flop of ``tp_out_valid`` had no
+reset and held its own value, the check failed and listed that bit alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Control output
+     - Bits at one node
+   * - ``tdo_en``, ``tp_out_valid``, ``axis_in_tready``, ``axis_out_tvalid``,
+       ``axis_out_tlast``, ``apb_pready``, ``apb_pslverr``, ``irq``,
+       ``fuse_read_en``, ``fuse_program_en``
+     - 10
+   * - ``scan_en``, ``cg_en``
+     - 2
+   * - ``rd_en`` and ``wr_en`` of every ``mem_req``
+     - 64
+   * - The four spare enables of every ``mem_repair``
+     - 128
+
+The last runs, on this version's RTL, on two cores of a shared machine, gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Ring size
+     - ``NODE_COUNT`` = 1
+   * - Cells
+     - 174,951, of which 20,512 are flops, and two register-file macros
+   * - Area
+     - 23,278.6 um2
+   * - Synthesis
+     - 22.6 minutes, 1.2 GB
+   * - ``top_unicast`` on the netlist
+     - Passed in 248 cycles, with 225 testbench checks, 218 hop words
+       checked, 7 returned packets and 104 output words matched by the
+       scoreboard (2 seconds)
+   * - Verilator image
+     - 18 to 22 minutes in Verilator (7 GB, one thread) and 12 minutes of
+       C++ at ``-O0`` on one job
+   * - Reset from unknown values
+     - 204 control output bits known in each of 200 cycles, and no data
+       output bit unknown (4 minutes)
+
 Cover points and tests
 ======================
 
