@@ -68,6 +68,8 @@ case $step in
         *) script+="read_liberty -ignore_miss_func $lib; " ;;
       esac
     done
+    # read_liberty skips the cells that have no function (the clock gates), so hierarchy -check
+    # fails on a netlist that uses one
     script+="read_verilog $netlist; hierarchy -check -top enf_top; flatten; "
     script+="rename enf_top enf_top_netlist; write_verilog -noattr $work/enf_top_netlist.v"
     if ! yosys -q -l "$work/model.log" -p "$script" > /dev/null 2>&1; then
