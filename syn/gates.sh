@@ -36,7 +36,6 @@ case $step in
       fail "the flow stopped, log in $work/flow.log"
     fi
     [ -s "$netlist" ] || fail "no netlist $netlist"
-    touch "$netlist"
 
     # the node must be synthesized into the top, not left as a black box
     if grep -q -E '^\s*(module\s+)?enf_node\b' "$netlist"; then
