@@ -380,17 +380,20 @@ own, with a reference written from the specification.
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on five property sets. Each set is a harness
+``make formal`` runs SymbiYosys on six property sets. Each set is a harness
 module in ``dv/formal`` around one unit, with its own sby file. The harness
 holds a reference of the unit written from the specification, starts every
 trace in reset, drives every input freely afterwards and allows a further
-reset in any cycle. Every proof uses the ``abc pdr`` engine and is unbounded.
+reset in any cycle. Every proof is unbounded. It uses the ``abc pdr`` engine,
+except where the table names k-induction, which ``smtbmc yices`` runs at the
+depth given there. The scheduler is proved that way because ``abc pdr`` had
+not finished after ten minutes on the sums of its lane counts.
 The cover task of each set must reach every cover statement of its harness
 within the depth given in the table, with ``smtbmc yices``, which shows that
 the assumptions leave the properties something to check. A task passes only
 when sby reports PASS, so a failed, undecided or timed-out proof fails the
 target. Each proof was seen to fail on a copy of its unit with an off-by-one
-fault. The eleven tasks take about 30 seconds as two jobs (``make -j2
+fault. The thirteen tasks take about 60 seconds as two jobs (``make -j2
 formal``).
 
 Yosys reads the RTL through ``read_slang`` and proves immediate assertions
@@ -470,6 +473,27 @@ in its own cycle and a checker may sample it one edge later.
        ``error_kept``, ``error_joined``), and the data changes only for a
        read, to the register value (``data_kept``, ``read_data``).
      - ``enf_ctrl_stop_checker``
+   * - ``enf_sched`` at ``NODE_COUNT`` 4, proved by k-induction at depth 2,
+       cover depth 12
+     - None. Requests, cap and hold change freely in every cycle.
+     - A new grant leaves the lanes in use within the cap of the cycle in
+       which it was given, a cap of 0 counting as 1 (``within_cap``). A node
+       that requests without a grant is waiting, and the lanes it needs are
+       its own clipped request plus those of every waiting node from the
+       pointer up to it in ring order, because the scheduler never skips the
+       node it looks at. The bound follows from that order. In a cycle with
+       the hold low and those lanes free, the first waiting node at or after
+       the pointer is granted and the pointer moves past it, so each grant to
+       another node brings the pointer at least one node closer, from at most
+       three nodes away. A waiting node is therefore passed over at most
+       three times (``passed_bound``) and is granted by the fourth cycle in
+       which its lanes are free, the grant showing in the next cycle
+       (``grant_within_bound``). The induction rests on the step lemmas
+       ``passed_approach`` and ``wait_passed``, on the lane register being
+       the sum of the grants (``lanes_register``, ``lanes_status``) and on
+       the pointer staying below ``NODE_COUNT`` (``pointer_range``).
+     - ``enf_sched_checker``, where the bound is ``NODE_COUNT``-1 passes and
+       ``NODE_COUNT`` free cycles
 
 The ring as a whole is not proved. Its latency of k+3 cycles to node k and
 the absence of lost or duplicated packets follow from the hop properties and
@@ -478,7 +502,9 @@ that stays available receives every word of its packet is not proved. The
 credit loop is proved at the ingress with the egress as an assumption, and
 the egress FIFO of 96 words is not proved at its shipped depth. The TAP
 bridge FIFO crosses two clocks and is not proved, nor are the scan host, the
-MBIST engine, the BIRA, the fuse distributor and the register block.
+MBIST engine, the BIRA, the fuse distributor and the register block. The
+scheduler is proved at four nodes only, and a waiting node whose lanes stay
+taken by other sessions waits without bound, as the specification allows.
 
 Cover points and tests
 ======================

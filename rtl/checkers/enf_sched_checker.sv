@@ -13,24 +13,40 @@ module enf_sched_checker
     input logic                                        fuse_sched_hold,
     input logic                                        sched_fuse_active,
     input logic [   WordWidth-1:0]                     sched_regs_status,
-    input logic                                        sched_regs_idle
+    input logic                                        sched_regs_idle,
+    input logic [  BistCapWidth:0]                     lanes_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // properties sample the reset synchronously, the design resets asynchronously
   /* verilator lint_off SYNCASYNCNET */
 
-  logic                                      reset_seen;
-  logic                                      checks_off;
-  logic [          31:0]                     lanes_in_use;
-  logic [          31:0]                     cap;
-  logic [NODE_COUNT-1:0]                     pending;
-  logic [NODE_COUNT-1:0]                     appeared;
-  logic [NODE_COUNT-1:0][LaneCountWidth-1:0] request_prev_q;
-  logic [NODE_COUNT-1:0][LaneCountWidth-1:0] grant_prev_q;
-  logic [          31:0]                     lanes_prev_q;
-  logic [          31:0]                     cap_prev_q;
-  logic                                      hold_prev_q;
+  localparam int unsigned WaitWidth = $clog2(NODE_COUNT + 1) + 1;
+
+  logic                                       reset_seen;
+  logic                                       checks_off;
+  logic [           31:0]                     lanes_in_use;
+  logic [           31:0]                     cap;
+  logic [ NODE_COUNT-1:0]                     pending;
+  logic [ NODE_COUNT-1:0]                     appeared;
+  logic [ NODE_COUNT-1:0][LaneCountWidth-1:0] request_prev_q;
+  logic [ NODE_COUNT-1:0][LaneCountWidth-1:0] grant_prev_q;
+  logic [           31:0]                     lanes_prev_q;
+  logic [           31:0]                     cap_prev_q;
+  logic                                       hold_prev_q;
+
+  logic [NodeIdWidth-1:0]                     pointer;
+  logic [           31:0]                     lanes_free;
+  logic [ NODE_COUNT-1:0][              31:0] want;
+  logic [ NODE_COUNT-1:0][              31:0] want_prefix;
+  logic [ NODE_COUNT-1:0][              31:0] lanes_needed;
+  logic [ NODE_COUNT-1:0][              31:0] distance;
+  logic [ NODE_COUNT-1:0]                     ready;
+  logic [ NODE_COUNT-1:0]                     pending_prev_q;
+  logic [ NODE_COUNT-1:0]                     passed_other;
+  logic [ NODE_COUNT-1:0][     WaitWidth-1:0] passed;
+  logic [ NODE_COUNT-1:0][     WaitWidth-1:0] passed_q;
+  logic [ NODE_COUNT-1:0][     WaitWidth-1:0] wait_q;
 
   enf_first_reset_monitor u_first_reset_monitor (
       .clk       (clk),
@@ -48,6 +64,53 @@ module enf_sched_checker
       lanes_in_use += 32'(sched_node_grant[node]);
       pending[node]  = node_sched_request[node] != '0 && sched_node_grant[node] == '0;
       appeared[node] = sched_node_grant[node] != '0 && grant_prev_q[node] == '0;
+    end
+  end
+
+  // lanes that a waiting node and the waiting nodes ahead of it in round-robin order need
+  assign pointer = sched_regs_status[23:18];
+  assign lanes_free = lanes_in_use >= cap ? 0 : cap - lanes_in_use;
+
+  always_comb begin
+    logic [31:0] before_pointer;
+    logic [31:0] total;
+    total = 0;
+    for (int unsigned node = 0; node < NODE_COUNT; node++) begin
+      want[node] = 32'(node_sched_request[node]) < cap ? 32'(node_sched_request[node]) : cap;
+      total += pending[node] ? want[node] : 0;
+      want_prefix[node] = total;
+    end
+    before_pointer = pointer == '0 ? 0 : want_prefix[32'(pointer)-1];
+    for (int unsigned node = 0; node < NODE_COUNT; node++) begin
+      if (node >= 32'(pointer)) begin
+        lanes_needed[node] = want_prefix[node] - before_pointer;
+        distance[node] = node - 32'(pointer);
+      end else begin
+        lanes_needed[node] = total - before_pointer + want_prefix[node];
+        distance[node] = node + NODE_COUNT - 32'(pointer);
+      end
+      ready[node] = !fuse_sched_hold && lanes_needed[node] <= lanes_free;
+      passed_other[node] = pending_prev_q[node] && appeared != '0 && !appeared[node];
+      passed[node] = (pending_prev_q[node] ? passed_q[node] : '0) + WaitWidth'(passed_other[node]);
+    end
+  end
+
+  // grants to other nodes and cycles with the lanes free, per waiting node
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_prev_q <= '0;
+      passed_q       <= '0;
+      wait_q         <= '0;
+    end else begin
+      pending_prev_q <= pending;
+      passed_q       <= passed;
+      for (int unsigned node = 0; node < NODE_COUNT; node++) begin
+        if (!pending[node]) begin
+          wait_q[node] <= '0;
+        end else if (ready[node] && wait_q[node] != '1) begin
+          wait_q[node] <= wait_q[node] + 1'b1;
+        end
+      end
     end
   end
 
@@ -88,7 +151,27 @@ module enf_sched_checker
     a_grant_drops :
     assert property (grant_prev_q[node] != '0 && request_prev_q[node] == '0 |->
       sched_node_grant[node] == '0);
+
+    // a waiting node is passed over at most NODE_COUNT-1 times, each time the pointer moves
+    // closer to it, and it is granted by the NODE_COUNT-th cycle in which its lanes are free
+    a_passed_approach :
+    assert property (pending[node] |-> 32'(passed[node]) + distance[node] <= NODE_COUNT - 1);
+
+    a_wait_passed :
+    assert property (pending[node] |-> wait_q[node] <= passed[node]);
+
+    a_passed_bound :
+    assert property (pending[node] |-> 32'(passed[node]) <= NODE_COUNT - 1);
+
+    a_grant_within_bound :
+    assert property (pending[node] |-> 32'(wait_q[node]) <= NODE_COUNT - 1);
   end
+
+  a_pointer_range :
+  assert property (32'(pointer) < NODE_COUNT);
+
+  a_lanes_register :
+  assert property (32'(lanes_q) == lanes_in_use);
 
   // at most one new grant a cycle, none while held
   a_one_grant_a_cycle :
@@ -138,5 +221,6 @@ bind enf_sched enf_sched_checker #(
     .fuse_sched_hold   (fuse_sched_hold),
     .sched_fuse_active (sched_fuse_active),
     .sched_regs_status (sched_regs_status),
-    .sched_regs_idle   (sched_regs_idle)
+    .sched_regs_idle   (sched_regs_idle),
+    .lanes_q           (lanes_q)
 );
