@@ -380,7 +380,7 @@ own, with a reference written from the specification.
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on six property sets. Each set is a harness
+``make formal`` runs SymbiYosys on seven property sets. Each set is a harness
 module in ``dv/formal`` around one unit, with its own sby file. The harness
 holds a reference of the unit written from the specification, starts every
 trace in reset, drives every input freely afterwards and allows a further
@@ -393,8 +393,8 @@ within the depth given in the table, with ``smtbmc yices``, which shows that
 the assumptions leave the properties something to check. A task passes only
 when sby reports PASS, so a failed, undecided or timed-out proof fails the
 target. Each proof was seen to fail on a copy of its unit with an off-by-one
-fault. The thirteen tasks take about 60 seconds as two jobs (``make -j2
-formal``).
+fault. The fifteen tasks take about three minutes as two jobs (``make -j2
+formal``), most of it in the proof of the TAP bridge FIFO.
 
 Yosys reads the RTL through ``read_slang`` and proves immediate assertions
 only. Every harness property ``f_<name>`` is therefore an immediate assertion,
@@ -494,6 +494,24 @@ in its own cycle and a checker may sample it one edge later.
        the pointer staying below ``NODE_COUNT`` (``pointer_range``).
      - ``enf_sched_checker``, where the bound is ``NODE_COUNT``-1 passes and
        ``NODE_COUNT`` free cycles
+   * - ``enf_fifo_async`` at ``DEPTH`` 4 and ``WIDTH`` 2 as the TAP bridge
+       uses it, cover depth 40 global steps
+     - The two clocks are free inputs, sampled on a global step (sby
+       ``multiclock on``), so either may have any number of edges between
+       two edges of the other, including none and the same step. The read
+       side takes the core reset, the write side the same reset through its
+       own synchronizer. The watched position is constant.
+     - No word is written while the FIFO holds four (``write_not_full``,
+       ``level_range``), the write count never shows fewer words than are
+       held (``write_count_safe``), no word is offered while none is held
+       (``read_not_empty``), the word offered at any watched position of the
+       stream is the word written there, so none is lost, duplicated or
+       reordered (``pop_order``), a written word is offered by the third read
+       edge after the write (``shown_in_time``), and both sides are closed
+       in reset (``closed_in_reset``).
+     - ``enf_fifo_async_checker``, where ``pop_order`` is ``word_order`` and
+       ``closed_in_reset`` is ``write_closed_in_reset`` and
+       ``read_closed_in_reset``
 
 The ring as a whole is not proved. Its latency of k+3 cycles to node k and
 the absence of lost or duplicated packets follow from the hop properties and
@@ -501,8 +519,12 @@ are measured by the per-hop monitors and ``top_latency``. That a matched node
 that stays available receives every word of its packet is not proved. The
 credit loop is proved at the ingress with the egress as an assumption, and
 the egress FIFO of 96 words is not proved at its shipped depth. The TAP
-bridge FIFO crosses two clocks and is not proved, nor are the scan host, the
-MBIST engine, the BIRA, the fuse distributor and the register block. The
+bridge FIFO is proved at four words, not at its shipped eight. Its
+synchronizers are taken to capture the settled value of a pointer, so a
+capture in the middle of a change is not modelled and the one-bit Gray steps
+are checked in simulation only (``write_gray_one_bit``,
+``read_gray_one_bit``). The scan host, the MBIST engine, the BIRA, the fuse
+distributor and the register block are not proved. The
 scheduler is proved at four nodes only, and a waiting node whose lanes stay
 taken by other sessions waits without bound, as the specification allows.
 

@@ -21,11 +21,17 @@ module enf_fifo_async_checker #(
     input logic [PointerWidth-1:0] read_gray_q
 );
 
-  logic             write_reset_seen;
-  logic             read_reset_seen;
-  logic             push_fire;
-  logic             pop_fire;
-  logic [WIDTH-1:0] model_queue      [$];
+  logic                    write_reset_seen;
+  logic                    read_reset_seen;
+  logic                    push_fire;
+  logic                    pop_fire;
+  logic        [WIDTH-1:0] model_queue      [$];
+  int unsigned             push_total_q;
+  int unsigned             pop_total_q;
+  int unsigned             push_seen_q      [3];
+  int unsigned             level;
+  logic                    write_checks_off;
+  logic                    read_checks_off;
 
   // properties sample the reset synchronously, the design resets asynchronously
   /* verilator lint_off SYNCASYNCNET */
@@ -109,6 +115,49 @@ module enf_fifo_async_checker #(
       end
     end
   end
+
+  // words counted on each side, the write count as seen at the last three read edges
+  always_ff @(posedge write_clk or negedge write_rst_n) begin
+    if (!write_rst_n) begin
+      push_total_q <= 0;
+    end else if (push_fire) begin
+      push_total_q <= push_total_q + 1;
+    end
+  end
+
+  always_ff @(posedge read_clk or negedge read_rst_n) begin
+    if (!read_rst_n) begin
+      pop_total_q <= 0;
+      push_seen_q <= '{default: 0};
+    end else begin
+      if (pop_fire) begin
+        pop_total_q <= pop_total_q + 1;
+      end
+      push_seen_q <= '{push_total_q, push_seen_q[0], push_seen_q[1]};
+    end
+  end
+
+  assign level = push_total_q - pop_total_q;
+  assign write_checks_off = !write_rst_n || !read_rst_n || !write_reset_seen;
+  assign read_checks_off = !write_rst_n || !read_rst_n || !read_reset_seen;
+
+  a_level_range :
+  assert property (@(posedge write_clk) disable iff (write_checks_off) level <= DEPTH);
+
+  a_write_not_full :
+  assert property (@(posedge write_clk) disable iff (write_checks_off)
+    push_ready |-> level < DEPTH);
+
+  a_write_count_safe :
+  assert property (@(posedge write_clk) disable iff (write_checks_off) 32'(write_count) >= level);
+
+  a_read_not_empty :
+  assert property (@(posedge read_clk) disable iff (read_checks_off) pop_valid |-> level != 0);
+
+  // a word is offered by the third read edge after its write
+  a_shown_in_time :
+  assert property (@(posedge read_clk) disable iff (read_checks_off)
+    push_seen_q[2] != pop_total_q |-> pop_valid);
 
   /* verilator lint_on SYNCASYNCNET */
 
