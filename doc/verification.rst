@@ -380,21 +380,23 @@ own, with a reference written from the specification.
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on seven property sets. Each set is a harness
-module in ``dv/formal`` around one unit, with its own sby file. The harness
-holds a reference of the unit written from the specification, starts every
-trace in reset, drives every input freely afterwards and allows a further
-reset in any cycle. Every proof is unbounded. It uses the ``abc pdr`` engine,
-except where the table names k-induction, which ``smtbmc yices`` runs at the
-depth given there. The scheduler is proved that way because ``abc pdr`` had
-not finished after ten minutes on the sums of its lane counts.
-The cover task of each set must reach every cover statement of its harness
-within the depth given in the table, with ``smtbmc yices``, which shows that
-the assumptions leave the properties something to check. A task passes only
-when sby reports PASS, so a failed, undecided or timed-out proof fails the
-target. Each proof was seen to fail on a copy of its unit with an off-by-one
-fault. The fifteen tasks take about three minutes as two jobs (``make -j2
-formal``), most of it in the proof of the TAP bridge FIFO.
+``make formal`` runs SymbiYosys on eight property sets. Each set is a harness
+module in ``dv/formal`` around one unit, or the units of the credit loop, with
+its own sby file. The harness holds a reference of the unit written from the
+specification, starts every trace in reset, drives every input freely
+afterwards and allows a further reset in any cycle. Every proof is unbounded.
+It uses the ``abc pdr`` engine, except where the table names k-induction,
+which ``smtbmc yices`` runs at the depth given there. The scheduler is proved
+that way because ``abc pdr`` had not finished after ten minutes on the sums of
+its lane counts. The cover task of each set must reach every cover statement
+of its harness within the depth given in the table, with ``smtbmc yices``,
+which shows that the assumptions leave the properties something to check. A
+task passes only when sby reports PASS, so a failed, undecided or timed-out
+proof fails the target. Each proof was seen to fail on a copy of its unit with
+a one-line fault, such as an off-by-one in a bound or a count. The seventeen
+tasks took four minutes as two jobs (``make -j2 formal``) on a heavily loaded
+machine. The longest are the proofs of the TAP bridge FIFO (about three
+minutes) and of the credit loop (under two minutes).
 
 Yosys reads the RTL through ``read_slang`` and proves immediate assertions
 only. Every harness property ``f_<name>`` is therefore an immediate assertion,
@@ -512,21 +514,49 @@ in its own cycle and a checker may sample it one edge later.
      - ``enf_fifo_async_checker``, where ``pop_order`` is ``word_order`` and
        ``closed_in_reset`` is ``write_closed_in_reset`` and
        ``read_closed_in_reset``
+   * - ``enf_ingress``, ``enf_egress``, ``enf_axis_in`` and ``enf_axis_out``
+       connected as in ``enf_top``, ``NODE_COUNT`` 8, 96 credits, the ring as
+       one register stage, cover depth 16
+     - The ring is a fixed delay that keeps every word, as the hop
+       properties of ``enf_ring_router`` show for each node. The ingress
+       leaves reset four edges after the egress, as in ``enf_top``.
+     - A word reaches the egress FIFO exactly when a credit was spent for it
+       five cycles earlier, through the frame and check registers, the ring
+       stage, the return filter and the egress register, and at no other
+       time (``push_at_spend``). The FIFO takes every word offered
+       (``never_full``). The credits at the ingress plus the spends on their
+       way, the words in the FIFO and output register and the credit pulse
+       stay 96 (``credit_loop``). One credit returns for each word the sink
+       takes (``credit_per_word``), and the output register is refilled in
+       every cycle in which the sink is ready and the FIFO holds a word
+       (``port_refilled``).
+     - ``enf_top_checker`` for ``push_at_spend`` and ``credit_loop`` at the
+       ring latency of ``NODE_COUNT`` cycles, ``enf_axis_out_checker`` for
+       the others
 
-The ring as a whole is not proved. Its latency of k+3 cycles to node k and
-the absence of lost or duplicated packets follow from the hop properties and
-are measured by the per-hop monitors and ``top_latency``. That a matched node
-that stays available receives every word of its packet is not proved. The
-credit loop is proved at the ingress with the egress as an assumption, and
-the egress FIFO of 96 words is not proved at its shipped depth. The TAP
-bridge FIFO is proved at four words, not at its shipped eight. Its
+The ring as a whole is not proved. Its latency of k+3 cycles to node k and the
+absence of lost or duplicated packets follow from the hop properties and are
+measured by the per-hop monitors and ``top_latency``. That a matched node that
+stays available receives every word of its packet is not proved. The credit
+loop is proved with the ring as one register stage. At eight stages, the ring
+latency of the small build, ``abc pdr`` had proved two of the five properties
+after ten minutes, so that size is not part of ``make formal``. That every
+credit comes back is proved as the sum of 96 and the steps above, not as a
+bound in cycles. The bound follows from them. In ``enf_top`` the last word is
+pushed ``NODE_COUNT``+4 cycles after the last spend, at most 96 words then
+leave one a cycle after at most one refill cycle, and the credit pulse and the
+counter take two more cycles, so all 96 credits are back within
+``NODE_COUNT``+103 cycles of steady sink ready without a spend.
+``a_credits_return`` of ``enf_top_checker`` checks that bound in simulation
+only. The cover task does not fill the FIFO, which takes more than 96 cycles.
+The TAP bridge FIFO is proved at four words, not at its shipped eight. Its
 synchronizers are taken to capture the settled value of a pointer, so a
 capture in the middle of a change is not modelled and the one-bit Gray steps
 are checked in simulation only (``write_gray_one_bit``,
 ``read_gray_one_bit``). The scan host, the MBIST engine, the BIRA, the fuse
-distributor and the register block are not proved. The
-scheduler is proved at four nodes only, and a waiting node whose lanes stay
-taken by other sessions waits without bound, as the specification allows.
+distributor and the register block are not proved. The scheduler is proved at
+four nodes only, and a waiting node whose lanes stay taken by other sessions
+waits without bound, as the specification allows.
 
 Cover points and tests
 ======================
@@ -818,7 +848,8 @@ The findings of the design review keep their tests in the review tables.
      - ``model_selftest``.
      - in make test
    * - Order, ownership, progress and the router hop, proved
-     - Five property sets on the synchronous FIFO, the repair command queue,
-       the ingress ownership and credits, the ring router and the
-       control-ring stop (see Formal proofs).
+     - Eight property sets on the synchronous FIFO, the repair command
+       queue, the ingress ownership and credits, the ring router, the
+       control-ring stop, the test scheduler, the TAP bridge FIFO and the
+       egress credit loop (see Formal proofs).
      - in make formal

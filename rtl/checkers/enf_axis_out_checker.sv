@@ -82,6 +82,11 @@ module enf_axis_out_checker
     // one credit per word that leaves
     a_credit_per_word :
     assert property (axis_ingress_credit == $past(out_fire));
+
+    // the output register is refilled whenever the sink is ready and the fifo holds a word
+    a_port_refilled :
+    assert property (axis_out_tready && 32'(occupancy_q) > 32'(axis_out_tvalid) |=>
+      axis_out_tvalid);
   end
 
   if (!ENABLE_AXIS) begin : g_port_off

@@ -20,6 +20,12 @@ module enf_top_checker
     input logic                             tp_out_valid,
     input logic           [  WordWidth-1:0] tp_out_data,
     input logic                             egress_axis_valid,
+    // read only with the stream port built in
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                             axis_egress_ready,
+    input logic                             axis_out_tvalid,
+    input logic                             axis_out_tready,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                             axis_ingress_credit,
     input logic                             ingress_credit_spend,
     input logic                             ingress_credit_spend_q,
@@ -30,6 +36,9 @@ module enf_top_checker
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int unsigned OutputLatency = NODE_COUNT + 2;
+  // spend to egress fifo push: frame and check registers, the ring, filter and egress register
+  localparam int unsigned PushLatency = NODE_COUNT + 4;
+  localparam int unsigned ReturnBound = PushLatency + 99;
   localparam int unsigned SettleWidth = $clog2(OutputLatency + 1);
 
   typedef struct packed {
@@ -166,6 +175,52 @@ module enf_top_checker
   assert property (@(posedge clk) disable iff (checks_off)
     32'(ingress_credit_count_q) - 32'(ingress_credit_spend_q) + credit_spent_q ==
     32'(CreditCount));
+
+  if (ENABLE_AXIS) begin : g_axis_credit
+    logic        [PushLatency-1:0] spend_line_q;
+    int unsigned                   spend_in_line;
+    int unsigned                   held_at_port_q;
+    int unsigned                   quiet_q;
+
+    // spends on their way to the egress fifo, and words between the fifo and the port
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        spend_line_q   <= '0;
+        held_at_port_q <= 0;
+      end else begin
+        spend_line_q <= {spend_line_q[PushLatency-2:0], ingress_credit_spend};
+        held_at_port_q <= held_at_port_q + 32'(egress_axis_valid && axis_egress_ready) -
+            32'(axis_out_tvalid && axis_out_tready);
+      end
+    end
+
+    assign spend_in_line = $countones(spend_line_q);
+
+    // cycles with the sink ready and nothing spent
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quiet_q <= 0;
+      end else if (!axis_out_tready || ingress_credit_spend) begin
+        quiet_q <= 0;
+      end else if (quiet_q < ReturnBound) begin
+        quiet_q <= quiet_q + 1;
+      end
+    end
+
+    a_push_at_spend :
+    assert property (@(posedge clk) disable iff (checks_off)
+      egress_axis_valid == spend_line_q[PushLatency-1]);
+
+    a_credit_loop :
+    assert property (@(posedge clk) disable iff (checks_off)
+      32'(ingress_credit_count_q) - 32'(ingress_credit_spend_q) + spend_in_line + held_at_port_q +
+      32'(axis_ingress_credit) == 32'(CreditCount));
+
+    // every credit is back within the fifo depth and the loop latency of steady sink ready
+    a_credits_return :
+    assert property (@(posedge clk) disable iff (checks_off)
+      quiet_q >= ReturnBound |-> ingress_credit_count_q == CreditCount);
+  end
 
   if (!ENABLE_AXIS) begin : g_no_axis_credit
     a_no_spend :
@@ -316,6 +371,9 @@ bind enf_top enf_top_checker #(
     .tp_out_valid           (tp_out_valid),
     .tp_out_data            (tp_out_data),
     .egress_axis_valid      (egress_axis_word.valid),
+    .axis_egress_ready      (axis_egress_ready),
+    .axis_out_tvalid        (axis_out_tvalid),
+    .axis_out_tready        (axis_out_tready),
     .axis_ingress_credit    (axis_ingress_credit),
     .ingress_credit_spend   (u_ingress.frame_owner_spend),
     .ingress_credit_spend_q (u_ingress.u_owner.credit_spend_q),
