@@ -1460,6 +1460,12 @@ request falls, the lanes abort and command error 7 is recorded. A memory whose
 done pulse came in cycle t or earlier keeps its result, and only the memories
 still in test lose theirs.
 
+A session with no memory to test counts its memories in the cycle after its
+accepting trailer, which is its one cycle with ``mbist_busy`` high. A disable
+that the engine first sees in that cycle stops it with command error 7, and the
+stopped session then stays in progress for two more cycles before
+``mbist_done`` is set.
+
 Repair
 ======
 

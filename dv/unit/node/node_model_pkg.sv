@@ -40,6 +40,7 @@ package node_model_pkg;
   int unsigned power_drops;
   int unsigned mbist_accepts;
   int unsigned mbist_refusals;
+  int unsigned mbist_stops;
   int unsigned actions_accepted;
   int unsigned actions_refused;
   int unsigned masked_words;
@@ -243,6 +244,7 @@ package node_model_pkg;
     logic [3:0] action_code;
     bit action_unsure;
     longint session_edge;
+    longint stop_edge;
 
     bit trace;
 
@@ -279,11 +281,11 @@ package node_model_pkg;
       irq_enable_edge = 0;
       foreach (slot_address[m, s]) begin
         slot_address[m][s] = '0;
-        slot_enable[m][s] = 1'b0;
-        slot_fused[m][s] = 1'b0;
+        slot_enable[m][s]  = 1'b0;
+        slot_fused[m][s]   = 1'b0;
       end
       repair_change_edge = 0;
-      repair_check_edge = 0;
+      repair_check_edge  = 0;
       reset_partition();
     endfunction
 
@@ -337,6 +339,7 @@ package node_model_pkg;
       action_code = '0;
       action_unsure = 1'b0;
       session_edge = -1000;
+      stop_edge = -1000;
       chains.forget();
     endfunction
 
@@ -345,7 +348,7 @@ package node_model_pkg;
                             input int unsigned delay);
       if (trace) note($sformatf("interrupt bit %0d at %0d", bit_index, now));
       irq_status[bit_index] = 1'b1;
-      irq_known[bit_index] = 1'b1;
+      irq_known[bit_index]  = 1'b1;
       if (irq_settle[bit_index] < now + delay) irq_settle[bit_index] = now + delay;
     endfunction
 
@@ -380,6 +383,11 @@ package node_model_pkg;
       return power_history[2];
     endfunction
 
+    // a partition access at this edge while the partition reset may or may not have released
+    function bit partition_unsure(input longint now);
+      return power_history[2] && !(&power_history[5:2]);
+    endfunction
+
     function bit power_unsure(input longint now);
       return now < power_change_edge + PowerWindow;
     endfunction
@@ -392,7 +400,9 @@ package node_model_pkg;
 
     // with no memory to test, the session of an MBIST trailer latched at edge t is still in
     // progress when the next word is delivered, so a header latched at edge t+1 is ignored
+    // a session that a disable stops in its counting cycle holds for two more cycles
     function bit in_session(input longint now);
+      if (stop_edge == session_edge + 1) return now > session_edge && now <= session_edge + 3;
       return now == session_edge + 1;
     endfunction
 
@@ -485,7 +495,7 @@ package node_model_pkg;
     function logic [WordWidth-1:0] repair_word(input int unsigned memory, input bit columns);
       logic [WordWidth-1:0] word;
       int unsigned first;
-      word  = '0;
+      word = '0;
       first = columns ? 2 : 0;
       word[8:0] = columns ? {1'b0, slot_address[memory][first][7:0]} : slot_address[memory][first];
       word[9] = slot_enable[memory][first];
@@ -531,7 +541,7 @@ package node_model_pkg;
             2, 3, 4: word = cfg_words[word_number-2];
             5: begin
               word[11:0] = held_index;
-              word[12] = held_valid;
+              word[12]   = held_valid;
               if (settling(now) || now < capture_done) care = '0;
             end
             6: begin
@@ -738,8 +748,17 @@ package node_model_pkg;
       segment_load = prefix[11:0];
       segment_unload = prefix[23:12];
       segment_start = segment_word[15:0];
-      note($sformatf("prefix %h start %0d at %0d, active %0b shifts %0d, held %0d valid %0b loaded %0b",
-                     prefix, segment_start, now, active, shifts, held_index, held_valid, loaded));
+      note($sformatf(
+           "prefix %h start %0d at %0d, active %0b shifts %0d, held %0d valid %0b loaded %0b",
+           prefix,
+           segment_start,
+           now,
+           active,
+           shifts,
+           held_index,
+           held_valid,
+           loaded
+           ));
 
       if (segment_first) begin
         if (active) begin
@@ -830,8 +849,7 @@ package node_model_pkg;
 
     // one payload word of a delivered STREAM packet, returns the word forwarded
     function logic [WordWidth-1:0] stream_word(input int unsigned word_index,
-                                               input logic [WordWidth-1:0] data,
-                                               input longint now,
+                                               input logic [WordWidth-1:0] data, input longint now,
                                                inout logic [WordWidth-1:0] care);
       int data_index;
       int position;
@@ -915,7 +933,7 @@ package node_model_pkg;
       end
       start = now + 2;
       if (capture_end > start) start = capture_end;
-      capture_end = start + 3 * settle + (pulses - 1) * spacing + 1;
+      capture_end  = start + 3 * settle + (pulses - 1) * spacing + 1;
       capture_done = capture_end + CaptureMargin;
       chains.capture(pulses);
       held_valid = loaded;
@@ -935,7 +953,7 @@ package node_model_pkg;
       stream_error = 1'b1;
       if (ignored_irq) begin
         irq_status[5] = 1'b1;
-        irq_known[5] = 1'b1;
+        irq_known[5]  = 1'b1;
         irq_settle[5] = Never;
       end
       ignored_packets++;
@@ -981,12 +999,20 @@ package node_model_pkg;
         return;
       end
       mbist_select = command_words[0];
-      mbist_setup = command_words[1];
-      mbist_done = 1'b1;
+      mbist_setup  = command_words[1];
+      mbist_done   = 1'b1;
       irq_event(0, now, IrqSettle);
       command_edge = now;
       session_edge = now;
       mbist_accepts++;
+
+      // the engine counts the selected memories in the cycle after the trailer, where it can
+      // already see a disable that the router did not see for the trailer
+      if (!enable_history[0]) begin
+        note($sformatf("session stopped in its counting cycle at %0d", now));
+        stop_edge = now + 1;
+        mbist_stops++;
+      end
     endfunction
 
     function void action_request(input logic [WordWidth-1:0] data, input longint now);
@@ -1000,8 +1026,8 @@ package node_model_pkg;
         actions_refused++;
         return;
       end
-      action_edge = now;
-      action_code = data[3:0];
+      action_edge   = now;
+      action_code   = data[3:0];
       action_unsure = settling(now) || active;
       actions_accepted++;
     endfunction
@@ -1045,6 +1071,7 @@ package node_model_pkg;
                                   input bit enable_in, input longint now,
                                   inout logic [WordWidth-1:0] care);
       enf_ring_word_t out_word;
+      if (now == stop_edge && !partition_off) record_error(7, now);
       out_word = route(word, power_in, enable_in, now, care);
       if (now == action_edge + 1) run_action(now);
       return out_word;
@@ -1175,8 +1202,13 @@ package node_model_pkg;
 
         KIND_TRAILER: begin
           if (trace) begin
-            note($sformatf("trailer ok %0b at %0d, match %0b accept %s", word.trailer_ok, now,
-                           match, accept.name()));
+            note($sformatf(
+                 "trailer ok %0b at %0d, match %0b accept %s",
+                 word.trailer_ok,
+                 now,
+                 match,
+                 accept.name()
+                 ));
           end
           if (match && accept != ACCEPT_NO && decided("trailer")) begin
             unique case (header.opcode)
@@ -1227,20 +1259,19 @@ package node_model_pkg;
       return power_applied() && &power_history[5:2] && enable_history[1];
     endfunction
 
-    function logic [WordWidth-1:0] register_value(input int unsigned register,
-                                                  input logic [WordWidth-1:0] data,
-                                                  input longint now,
-                                                  output logic [WordWidth-1:0] care);
+    function logic [WordWidth-1:0] register_value(
+        input int unsigned register, input logic [WordWidth-1:0] data, input longint now,
+        output logic [WordWidth-1:0] care);
       logic [WordWidth-1:0] word;
       word = '0;
       care = '1;
       case (register)
         0: begin
           word[5:0] = 6'(id);
-          word[6] = power_applied();
-          word[7] = enable_history[1];
-          word[8] = available_now();
-          word[9] = results_lost;
+          word[6]   = power_applied();
+          word[7]   = enable_history[1];
+          word[8]   = available_now();
+          word[9]   = results_lost;
           if (power_unsure(now) || now < enable_change_edge + PowerWindow) care[8:6] = '0;
         end
         1: begin
@@ -1272,11 +1303,11 @@ package node_model_pkg;
                                  input longint now);
       if (trace) note($sformatf("write %02h %h at %0d", register, data, now));
       case (register)
-        0: if (data[9]) results_lost = 1'b0;
+        0: if (data[9] && !(power_history[3] && !power_applied())) results_lost = 1'b0;
         2: begin
           for (int b = 0; b < NodeIrqBits; b++) begin
             if (!data[b]) continue;
-            irq_known[b] = now >= irq_settle[b];
+            irq_known[b]  = now >= irq_settle[b];
             irq_status[b] = 1'b0;
           end
           irq_enable_edge = now;
@@ -1289,8 +1320,8 @@ package node_model_pkg;
           if (data[0]) begin
             foreach (slot_fused[m, s]) begin
               if (slot_fused[m][s]) begin
-                slot_fused[m][s] = 1'b0;
-                slot_enable[m][s] = 1'b0;
+                slot_fused[m][s]   = 1'b0;
+                slot_enable[m][s]  = 1'b0;
                 slot_address[m][s] = '0;
                 repair_change_edge = now;
               end
@@ -1305,7 +1336,10 @@ package node_model_pkg;
             stage_commits++;
           end
         end
-        12: action_request(data, now);
+        12: begin
+          if (power_history[1]) action_request(data, now);
+          else note($sformatf("action write lost to a power-off at %0d", now));
+        end
         default: ;
       endcase
     endfunction

@@ -12,7 +12,6 @@ module tb_node;
   localparam int unsigned CaptureGap = 80;
   localparam int unsigned SettleGap = SettleCycles + 4;
   localparam int unsigned CommandGap = 10;
-  localparam int unsigned MbistGap = 16;
   localparam int unsigned FirstWordEdge = 8;
   localparam int unsigned FirstAccessEdge = 2;
 
@@ -122,6 +121,9 @@ module tb_node;
   bit ctrl_error_care[NodeTotal];
   pending_read_t pending[NodeTotal];
   pending_read_t peek[NodeTotal];
+  pending_read_t deferred_peek[NodeTotal];
+  enf_ctrl_word_t deferred[NodeTotal];
+  bit deferred_valid[NodeTotal];
   longint unsigned compared_words;
   int unsigned literal_checks;
   int unsigned reset_count;
@@ -133,6 +135,8 @@ module tb_node;
   int unsigned ctrl_errors;
   int unsigned ctrl_unanswered;
   int unsigned ctrl_first_accesses;
+  int unsigned ctrl_partition_answers;
+  int unsigned ctrl_partition_taken;
   int unsigned irq_checks;
   int unsigned repair_checks;
 
@@ -153,7 +157,6 @@ module tb_node;
   longint last_header_edge;
   longint last_command_edge;
   longint last_stream_edge;
-  longint last_mbist_edge;
   longint stream_queue_edge;
   longint capture_queue_edge;
   longint power_on_edge[NodeTotal];
@@ -399,9 +402,6 @@ module tb_node;
       if (word.valid && word.kind == KIND_TRAILER && opcode == OP_STREAM) begin
         last_stream_edge = edge_count + 1;
       end
-      if (word.valid && word.kind == KIND_TRAILER && opcode == OP_MBIST) begin
-        last_mbist_edge = edge_count + 1;
-      end
       ring_word[0] = word;
 
       access = '0;
@@ -423,6 +423,7 @@ module tb_node;
         end
       end
       ctrl_word[0] = access;
+      peek_one(0, access);
     endfunction
 
     // control-ring stimulus
@@ -460,16 +461,6 @@ module tb_node;
         if (with_stream && drive_queue[i].word.valid && drive_queue[i].opcode == OP_STREAM) begin
           return 1'b1;
         end
-      end
-      return 1'b0;
-    endfunction
-
-    // the cycle in which the engine sees a disable is not specified, so a disable near an MBIST
-    // trailer may or may not stop its session
-    function bit mbist_near();
-      if (edge_count < last_mbist_edge + MbistGap) return 1'b1;
-      foreach (drive_queue[i]) begin
-        if (drive_queue[i].word.valid && drive_queue[i].opcode == OP_MBIST) return 1'b1;
       end
       return 1'b0;
     endfunction
@@ -564,11 +555,12 @@ module tb_node;
           ) == 2 && !every_partition_on()) begin
         op = CTRL_RING_READ;
       end
+      // a broadcast shares one error bit among the nodes, so it cannot show which node took it
       if (effect && (command_near(
               op != CTRL_RING_MERGE && ((register == 12 && data == 3) || register == 11)
-          ) || !power_quiet(
-              node, op == CTRL_RING_BCAST
-          ))) begin
+          ) || (op == CTRL_RING_BCAST && !power_quiet(
+              node, 1'b1
+          )))) begin
         op = CTRL_RING_READ;
       end
       ctrl_queue.push_back(make_access(op, node, register, data));
@@ -590,8 +582,6 @@ module tb_node;
       int part;
       bit error;
       bit unsure;
-      logic [WordWidth-1:0] value;
-      logic [WordWidth-1:0] care;
 
       word = in_word;
       ctrl_data_care[slot] = in_data_care;
@@ -617,9 +607,31 @@ module tb_node;
         return;
       end
 
-      part = node_model::register_part(word.addr);
-      error = part == 0 || (part == 2 && node.partition_off);
-      unsure = part == 2 && node.power_unsure(edge_count);
+      // a partition leaving reset may answer either way, and its own response bit tells which,
+      // so the answer is settled once the node's output is seen
+      part   = node_model::register_part(word.addr);
+      error  = part == 0 || (part == 2 && node.partition_off);
+      unsure = part == 2 && node.partition_unsure(edge_count);
+      if (unsure && word.op != CTRL_RING_BCAST) begin
+        deferred[slot] = word;
+        deferred_peek[slot] = peek[slot];
+        deferred_valid[slot] = 1'b1;
+        ctrl_data_care[slot] = 1'b0;
+        ctrl_error_care[slot] = 1'b0;
+        expected_ctrl[slot] = word;
+        return;
+      end
+      answer(slot, word, error, unsure);
+    endfunction
+
+    function void answer(input int unsigned slot, input enf_ctrl_word_t in_word, input bit error,
+                         input bit unsure);
+      node_model node = models[slot];
+      enf_ctrl_word_t word;
+      logic [WordWidth-1:0] value;
+      logic [WordWidth-1:0] care;
+
+      word = in_word;
       word.error = word.error | error;
       if (unsure) ctrl_error_care[slot] = 1'b0;
       else if (error) ctrl_error_care[slot] = 1'b1;
@@ -629,16 +641,24 @@ module tb_node;
           word.data = '0;
           ctrl_data_care[slot] = !unsure;
         end else begin
-          value = node.register_value(word.addr, word.data, edge_count, care);
           pending[slot].valid = 1'b1;
           pending[slot].register = word.addr;
           pending[slot].data = word.data;
           pending[slot].value.delete();
           pending[slot].care.delete();
+          value = '0;
+          care  = '0;
           if (peek[slot].valid && peek[slot].register == word.addr &&
               peek[slot].data == word.data) begin
-            pending[slot].value.push_back(peek[slot].value[0]);
-            pending[slot].care.push_back(peek[slot].care[0]);
+            value = peek[slot].value[0];
+            care  = peek[slot].care[0];
+          end else begin
+            fail($sformatf(
+                 "edge %0d node %0d read of %02h has no value for its cycle",
+                 edge_count,
+                 NodeIds[slot],
+                 word.addr
+                 ));
           end
           if (unsure) care = '0;
           pending[slot].value.push_back(value);
@@ -652,42 +672,48 @@ module tb_node;
       expected_ctrl[slot] = word;
     endfunction
 
-    // a read may see the register one edge either side of the edge that latches it
+    // the answers of partitions leaving reset, from the response bits that the nodes gave
+    function void settle_answers();
+      bit any;
+      any = 1'b0;
+      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+        if (!deferred_valid[slot]) continue;
+        deferred_valid[slot] = 1'b0;
+        any = 1'b1;
+        ctrl_data_care[slot] = 1'b1;
+        ctrl_error_care[slot] = 1'b1;
+        ctrl_partition_answers++;
+        if (ctrl_word[slot+1].error !== 1'b1) ctrl_partition_taken++;
+        peek[slot] = deferred_peek[slot];
+        answer(slot, deferred[slot], ctrl_word[slot+1].error === 1'b1, 1'b0);
+      end
+      if (any) peek_reads();
+    endfunction
+
+    // a read returns the register as it is in the cycle in which the access reaches the node
     function void resolve_reads();
-      logic [WordWidth-1:0] care;
-      logic [WordWidth-1:0] value;
-      bit matched;
       for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
         if (!pending[slot].valid) continue;
-        value = models[slot].register_value(pending[slot].register, pending[slot].data, edge_count,
-                                            care);
-        if (models[slot].power_unsure(edge_count)) care = '0;
-        pending[slot].value.push_back(value);
-        pending[slot].care.push_back(care);
         if (models[slot].trace) begin
           models[slot].note($sformatf(
-                            "read %02h at %0d saw %h, expected %p",
+                            "read %02h at %0d saw %h, expected %h care %h",
                             pending[slot].register,
                             edge_count - 1,
                             pending[slot].seen,
-                            pending[slot].value
+                            pending[slot].value[0],
+                            pending[slot].care[0]
                             ));
         end
-        matched = 1'b0;
-        foreach (pending[slot].value[i]) begin
-          if (((pending[slot].seen ^ pending[slot].value[i]) & pending[slot].care[i]) == '0) begin
-            matched = 1'b1;
-          end
-        end
-        if (!matched) begin
+        if (((pending[slot].seen ^ pending[slot].value[0]) & pending[slot].care[0]) != '0) begin
           fail($sformatf(
-               "edge %0d node %0d register %02h (data %h) read %h, expected %h",
+               "edge %0d node %0d register %02h (data %h) read %h, expected %h care %h",
                edge_count - 1,
                NodeIds[slot],
                pending[slot].register,
                pending[slot].data,
                pending[slot].seen,
-               pending[slot].value[pending[slot].value.size()-2]
+               pending[slot].value[0],
+               pending[slot].care[0]
                ));
         end
         expected_ctrl[slot].data = pending[slot].seen;
@@ -695,24 +721,23 @@ module tb_node;
       end
     endfunction
 
-    function void peek_reads();
-      enf_ctrl_word_t word;
+    // register value in the cycle in which the word is at the node's input
+    function void peek_one(input int unsigned slot, input enf_ctrl_word_t word);
       logic [WordWidth-1:0] care;
       logic [WordWidth-1:0] value;
-      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-        peek[slot].valid = 1'b0;
-        word = slot == 0 ? (ctrl_queue.size() != 0 ? ctrl_queue[0] : '0) : expected_ctrl[slot-1];
-        if (!word.valid || word.op != CTRL_RING_READ || int'(word.node) != models[slot].id)
-          continue;
-        if (node_model::register_part(word.addr) == 0) continue;
-        value = models[slot].register_value(word.addr, word.data, edge_count, care);
-        if (models[slot].power_unsure(edge_count)) care = '0;
-        peek[slot].valid = 1'b1;
-        peek[slot].register = word.addr;
-        peek[slot].data = word.data;
-        peek[slot].value = '{value};
-        peek[slot].care = '{care};
-      end
+      peek[slot].valid = 1'b0;
+      if (!word.valid || word.op != CTRL_RING_READ || int'(word.node) != models[slot].id) return;
+      if (node_model::register_part(word.addr) == 0) return;
+      value = models[slot].register_value(word.addr, word.data, edge_count, care);
+      peek[slot].valid = 1'b1;
+      peek[slot].register = word.addr;
+      peek[slot].data = word.data;
+      peek[slot].value = '{value};
+      peek[slot].care = '{care};
+    endfunction
+
+    function void peek_reads();
+      for (int unsigned slot = 1; slot < NodeTotal; slot++) peek_one(slot, expected_ctrl[slot-1]);
     endfunction
 
     function void model_edge();
@@ -728,6 +753,7 @@ module tb_node;
           ctrl_error_care[slot] = 1'b1;
           pending[slot].valid = 1'b0;
           peek[slot].valid = 1'b0;
+          deferred_valid[slot] = 1'b0;
         end
         return;
       end
@@ -878,6 +904,7 @@ module tb_node;
       edge_count++;
       model_edge();
       @(negedge clk);
+      settle_answers();
       chain_env();
       compare_outputs();
       tail.collect(ring_word[NodeTotal], rst_n);
@@ -1454,6 +1481,34 @@ module tb_node;
       expect_word(frame, 43, 32'hA500_026A, "summary word one cycle after an APB clear of results");
     endfunction
 
+    // a disable that the engine first sees in the counting cycle of a session without memories
+    task directed_session_stop(input int unsigned delay);
+      logic [WordWidth-1:0] header;
+      logic [WordWidth-1:0] status;
+      word_queue_t payload;
+      frame_record frame;
+      longint edges[$];
+
+      send_clear(42);
+      payload.push_back(32'h0000_0001);
+      payload.push_back(32'h0000_0211);
+      repeat (MbistLength - 2) payload.push_back('0);
+      queue_packet(make_header(OP_MBIST, DEST_UNICAST, 42, 1'b0, MbistLength), payload, 1'b1, 0,
+                   edges);
+      schedule(edges[edges.size()-1] + 2 + delay, EVENT_ENABLE, 2, 1'b0);
+      schedule(edges[edges.size()-1] + 8, EVENT_ENABLE, 2, 1'b1);
+      queue_idle(12);
+      header = send_page_request(42, 4, 1'b0, 1'b1, 0);
+      drain();
+      frame = take_frame(header);
+      literal_checks++;
+      status = frame == null || frame.payload.size() < 2 ? 'x : frame.payload[1];
+      if (status[7] !== 1'b1 || (delay == 0 && status[12:9] !== 4'd7)) begin
+        fail($sformatf(
+             "disable %0d edges after the MBIST trailer: page 4 word 1 is %h", delay, status));
+      end
+    endtask
+
     // a broadcast write to a partition register while node 0 is powered off
     task directed_broadcast_error();
       schedule(edge_count + 2, EVENT_POWER, 0, 1'b0);
@@ -1834,17 +1889,14 @@ module tb_node;
           // partition registers leave reset at a time that is not specified, so no write is near
           if (!node_power_on[slot] && $urandom_range(
                   0, 59
-              ) == 0 && edge_count + 2 > last_header_edge + 5 &&
-                  edge_count > last_effect_edge + 6) begin
+              ) == 0 && edge_count + 2 > last_header_edge + 5) begin
             schedule(edge_count + 2, EVENT_POWER, slot, 1'b1);
-          end else if (node_power_on[slot] && $urandom_range(
-                  0, 899
-              ) == 0 && edge_count > last_effect_edge + 6) begin
+          end else if (node_power_on[slot] && $urandom_range(0, 899) == 0) begin
             schedule(edge_count + 2, EVENT_POWER, slot, 1'b0);
           end
           if (!regs_node_enable[slot] && $urandom_range(0, 39) == 0) begin
             schedule(edge_count + 2, EVENT_ENABLE, slot, 1'b1);
-          end else if (regs_node_enable[slot] && $urandom_range(0, 699) == 0 && !mbist_near()) begin
+          end else if (regs_node_enable[slot] && $urandom_range(0, 699) == 0) begin
             schedule(edge_count + 2, EVENT_ENABLE, slot, 1'b0);
           end
         end
@@ -1884,6 +1936,7 @@ module tb_node;
       ctrl_error_care[slot] = 1'b1;
       node_power_on[slot] = 1'b1;
       regs_node_enable[slot] = 1'b1;
+      deferred_valid[slot] = 1'b0;
       power_on_edge[slot] = -100;
       intent[slot] = '{default: '0};
       intent_loaded[slot] = '0;
@@ -1906,7 +1959,6 @@ module tb_node;
     last_header_edge = -100;
     last_command_edge = -100;
     last_stream_edge = -100;
-    last_mbist_edge = -100;
     last_effect_edge = -100;
     stream_queue_edge = -100;
     capture_queue_edge = -1000;
@@ -1933,6 +1985,8 @@ module tb_node;
       bench.queue_cases(case_headers);
       bench.drain();
       bench.check_cases(case_headers);
+      bench.directed_session_stop(1);
+      bench.directed_session_stop(0);
     end
     if ($test$plusargs("broadcast_error")) bench.directed_broadcast_error();
     bench.reset_mid_traffic();
@@ -1948,12 +2002,13 @@ module tb_node;
         patterns_committed, patterns_failed, patterns_observed, fail_entries, captures,
         return_words, env_shifts, env_captures);
     $display(
-        "commands: %0d MBIST accepted, %0d refused, %0d actions accepted, %0d refused, %0d scan packets ignored in a session",
-        mbist_accepts, mbist_refusals, actions_accepted, actions_refused, ignored_packets);
+        "commands: %0d MBIST accepted, %0d refused, %0d stopped, %0d actions accepted, %0d refused, %0d scan packets ignored in a session",
+        mbist_accepts, mbist_refusals, mbist_stops, actions_accepted, actions_refused,
+        ignored_packets);
     $display(
-        "control ring: %0d reads, %0d writes, %0d broadcasts, %0d merges, %0d errors, %0d unanswered, %0d first accesses",
+        "control ring: %0d reads, %0d writes, %0d broadcasts, %0d merges, %0d errors, %0d unanswered, %0d first accesses, %0d partition accesses at power-on (%0d answered)",
         ctrl_reads, ctrl_writes, ctrl_broadcasts, ctrl_merges, ctrl_errors, ctrl_unanswered,
-        ctrl_first_accesses);
+        ctrl_first_accesses, ctrl_partition_answers, ctrl_partition_taken);
     $display(
         "%0d power drops, %0d loss clears, %0d deferred headers, %0d resets, %0d interrupt checks",
         power_drops, lost_clears, deferred_headers, reset_count, irq_checks);
