@@ -814,7 +814,8 @@ shift then starts one cycle after X. The sequence is exact.
      - Shifting is allowed again.
 
 From cycle T+1 to cycle X-1 the node can hold one complete shift that waits for
-shifting to resume. A shift-data word that is in the node's hop register in
+shifting to resume. A shift past the first ``chain_length`` shifts of its
+pattern gives no pulse and is never held. A shift-data word that is in the node's hop register in
 that window while a complete shift is already held is a capture overrun. The
 word is dropped and the node treats the packet that carries it as if its
 trailer were bad, sets ``capture_overrun``, and clears its held valid bit. The

@@ -304,10 +304,16 @@ own, with a reference written from the specification.
        repair registers and the interrupt line. With no memory present, every
        accepted MBIST packet has a one-cycle session, and a STREAM or CAPTURE
        header right behind its trailer is ignored and reported, while one a
-       cycle later is taken. Power, enable and core resets
-       fall in mid-traffic. A register read may show the state of the edge
-       before or after the one at which it passes the node, and scan results
-       are compared only once the settle time has passed.
+       cycle later is taken, and a disable in the counting cycle of such a
+       session stops it with command error 7. Power, enable and core resets
+       fall in mid-traffic, also next to register writes, MBIST packets and
+       capture windows. A register read must show the state of the cycle in
+       which it passes the node. An access to a partition that is leaving
+       reset may be answered either way, and the reference takes the node's
+       response bit to decide whether a write was taken. Random traffic also
+       sends STREAM packets into capture windows, so that shifts are held and
+       packets overrun. Scan results are compared only once the settle time
+       has passed.
      - ``node_random`` (3,000 packets) and ``node_long`` (10,000 packets,
        with a broadcast write while a partition is off)
    * - ``unit_mbist``

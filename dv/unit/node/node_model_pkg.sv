@@ -45,6 +45,8 @@ package node_model_pkg;
   int unsigned actions_refused;
   int unsigned masked_words;
   int unsigned ignored_packets;
+  int unsigned held_shifts;
+  int unsigned overruns;
 
   function automatic void fail(input string text);
     errors++;
@@ -222,9 +224,19 @@ package node_model_pkg;
     logic [63:0] stim_vector;
     logic [63:0] expect_vector;
     logic [63:0] mask_vector;
-    longint last_stream_trailer;
+    longint stream_settle;
     longint capture_end;
     longint capture_done;
+    int capture_settle;
+
+    // shift held through a capture window, and a packet that overran it
+    bit shift_held;
+    longint held_pulse;
+    int held_settle;
+    longint last_pulse;
+    bit capture_overrun;
+    bit overrun_open;
+    int overrun_index;
 
     // scan packet ignored in an MBIST session
     bit ignored_open;
@@ -325,9 +337,17 @@ package node_model_pkg;
       ignored_open = 1'b0;
       ignored_prefix_seen = 1'b0;
       ignored_irq = 1'b0;
-      last_stream_trailer = -1000;
+      stream_settle = -1000;
       capture_end = -1000;
       capture_done = -1000;
+      capture_settle = 0;
+      shift_held = 1'b0;
+      held_pulse = -1000;
+      held_settle = 0;
+      last_pulse = -1000;
+      capture_overrun = 1'b0;
+      overrun_open = 1'b0;
+      overrun_index = 0;
       command_words = '{default: '0};
       mbist_done = 1'b0;
       mbist_select = '0;
@@ -394,8 +414,7 @@ package node_model_pkg;
 
     // the effects of a STREAM packet may show at any time from its header to its settle time
     function bit settling(input longint now);
-      return now < last_stream_trailer + SettleCycles || ignored_open ||
-          (scan_open && scan_opcode == OP_STREAM);
+      return now < stream_settle || ignored_open || (scan_open && scan_opcode == OP_STREAM);
     endfunction
 
     // with no memory to test, the session of an MBIST trailer latched at edge t is still in
@@ -456,8 +475,10 @@ package node_model_pkg;
       status.mbist_done = mbist_done;
       status.repair_pending = repair_pending();
       status.stream_error = stream_error;
+      status.capture_overrun = capture_overrun;
       if (settling(now) || active) free.results_pending = 1'b1;
       if (settling(now)) begin
+        free.capture_overrun = 1'b1;
         free.scan_fail = 1'b1;
         free.invalid_pattern = 1'b1;
         free.unobserved_pattern = 1'b1;
@@ -465,6 +486,7 @@ package node_model_pkg;
         free.stream_error = 1'b1;
       end
       if (results_unsure) begin
+        free.capture_overrun = 1'b1;
         free.scan_fail = 1'b1;
         free.fail_log_overflow = 1'b1;
       end
@@ -722,6 +744,7 @@ package node_model_pkg;
     function void scan_header(input enf_header_t word, input longint now);
       scan_open = 1'b0;
       ignored_open = 1'b0;
+      overrun_open = 1'b0;
       if (word.opcode != OP_STREAM && word.opcode != OP_CAPTURE) return;
       if (!config_valid) return;
       if (in_session(now)) begin
@@ -870,6 +893,26 @@ package node_model_pkg;
       position = data_index % div;
       shift = segment_start + data_index / div;
       source = shift - return_lag();
+      if (shift_held && now >= held_pulse) shift_held = 1'b0;
+
+      // the rest of an overrun packet passes, past two undefined return fields
+      if (overrun_open) begin
+        if (mode == SCAN_RETURN && word_index == overrun_index + 1) begin
+          for (int b = 0; b < width; b++) care[return_offset+b] = 1'b0;
+        end
+        return forwarded;
+      end
+      if (shift_held) begin
+        capture_overrun_at(word_index, now);
+        if (mode == SCAN_RETURN) for (int b = 0; b < width; b++) care[return_offset+b] = 1'b0;
+        return forwarded;
+      end
+
+      // with one shift of lag and a short settle, the chain outputs reach the return path late
+      if (mode == SCAN_RETURN && return_lag() == 1 && held_pulse > -1000 && now >= held_pulse &&
+          now <= held_pulse + 2 - 2 * held_settle) begin
+        for (int b = 0; b < width; b++) care[return_offset+b] = 1'b0;
+      end
 
       // returned data of the shift R earlier in this pattern
       if (mode == SCAN_RETURN && in_sequence) begin
@@ -894,6 +937,18 @@ package node_model_pkg;
       end
       if (position != div - 1) return forwarded;
 
+      if (shift < chain_length) begin
+        if (now + 2 < capture_end) begin
+          note($sformatf("shift %0d held until %0d at %0d", shift, capture_end, now));
+          shift_held  = 1'b1;
+          held_pulse  = capture_end;
+          held_settle = capture_settle;
+          held_shifts++;
+          last_pulse = capture_end;
+        end else begin
+          last_pulse = now + 2;
+        end
+      end
       if (in_sequence && shift < chain_length) issue_shift(shift, 1'b1);
       if (in_sequence) shifts++;
       stim_vector   = '0;
@@ -902,8 +957,23 @@ package node_model_pkg;
       return forwarded;
     endfunction
 
+    function void capture_overrun_at(input int unsigned word_index, input longint now);
+      note($sformatf("capture overrun at word %0d at %0d", word_index, now));
+      overrun_open  = 1'b1;
+      overrun_index = word_index;
+      if (!capture_overrun) irq_event(6, now, SettleCycles + 2);
+      capture_overrun = 1'b1;
+      clear_held();
+      stim_vector   = '0;
+      expect_vector = '0;
+      mask_vector   = '0;
+      overruns++;
+    endfunction
+
     function void stream_trailer(input bit good, input longint now);
-      last_stream_trailer = now;
+      stream_settle = now + SettleCycles;
+      if (last_pulse + SettleCycles - 1 > stream_settle)
+        stream_settle = last_pulse + SettleCycles - 1;
       if (!segment_seen) return;
       if (!in_sequence) begin
         if (!segment_repeat) begin
@@ -933,7 +1003,9 @@ package node_model_pkg;
       end
       start = now + 2;
       if (capture_end > start) start = capture_end;
-      capture_end  = start + 3 * settle + (pulses - 1) * spacing + 1;
+      if (shift_held && held_pulse + 1 > start) start = held_pulse + 1;
+      capture_end = start + 3 * settle + (pulses - 1) * spacing + 1;
+      capture_settle = settle;
       capture_done = capture_end + CaptureMargin;
       chains.capture(pulses);
       held_valid = loaded;
@@ -967,7 +1039,7 @@ package node_model_pkg;
 
     function void ignore_trailer(input longint now);
       ignored_open = 1'b0;
-      last_stream_trailer = now;
+      if (now + SettleCycles > stream_settle) stream_settle = now + SettleCycles;
       if (ignored_irq) irq_settle[5] = now + SettleCycles + 2;
       if (ignored_opcode != OP_STREAM || !ignored_prefix_seen) return;
       if (prefix[26]) append_invalid(prefix[11:0]);
@@ -982,8 +1054,9 @@ package node_model_pkg;
       if (!scan_open) return;
       note($sformatf("trailer of opcode %0d good %0b at %0d", scan_opcode, good, now));
       scan_open = 1'b0;
-      if (scan_opcode == OP_STREAM) stream_trailer(good, now);
+      if (scan_opcode == OP_STREAM) stream_trailer(good && !overrun_open, now);
       else if (good) capture_trailer(now);
+      overrun_open = 1'b0;
     endfunction
 
     // memory test request with no memory present, and repair actions
@@ -1060,6 +1133,7 @@ package node_model_pkg;
           unobserved_list.delete();
           unobserved_count = 0;
           stream_error = 1'b0;
+          capture_overrun = 1'b0;
           mbist_done = 1'b0;
         end
         default: ;

@@ -162,6 +162,7 @@ module tb_node;
   longint power_on_edge[NodeTotal];
   longint last_effect_edge;
   bit defer_headers;
+  bit short_captures;
   enf_dest_mode_e last_pattern_mode;
   int unsigned last_pattern_dest;
   bit stream_open;
@@ -277,8 +278,13 @@ module tb_node;
       source = enf_source_e'($urandom_range(0, 2));
       edges.delete();
 
-      // capture sequences and result settling need their gaps before the next header
-      idle_until(capture_queue_edge + CaptureGap);
+      // capture sequences and result settling need their gaps before the next header, except
+      // that random traffic also sends packets into the capture window
+      if (short_captures && $urandom_range(0, 1) == 0) begin
+        idle_until(capture_queue_edge + $urandom_range(0, CaptureGap / 2));
+      end else begin
+        idle_until(capture_queue_edge + CaptureGap);
+      end
       if (opcode == OP_STATUS || opcode == OP_REPAIR) idle_until(stream_queue_edge + SettleGap);
 
       crc = crc32_word(CrcInit, header);
@@ -1481,6 +1487,52 @@ module tb_node;
       expect_word(frame, 43, 32'hA500_026A, "summary word one cycle after an APB clear of results");
     endfunction
 
+    // a STREAM right behind a CAPTURE holds its first shift and overruns with the second
+    task directed_overrun();
+      logic [WordWidth-1:0] header;
+      word_queue_t stream;
+      frame_record frame;
+      longint edges[$];
+
+      send_clear(17);
+      void'(send_cfg(
+          DEST_UNICAST,
+          17,
+          slice_word(
+              0, 8, 0, 0, 0, SCAN_LOAD
+          ),
+          chain_word(
+              4, 8, 1
+          ),
+          capture_word(
+              8, 1, 1, 16'h0000
+          ),
+          1'b1,
+          0
+      ));
+      stream = random_payload(2 + 4);
+      stream[0] = {4'd0, 1'b0, 1'b1, 1'b1, 1'b1, 12'h000, 12'h0A1};
+      stream[1] = 32'd0;
+      queue_packet(make_header(OP_STREAM, DEST_UNICAST, 17, 1'b0, stream.size()), stream, 1'b1, 0,
+                   edges);
+      queue_packet(make_header(OP_CAPTURE, DEST_UNICAST, 17, 1'b0, CaptureLength), random_payload(0
+                   ), 1'b1, 0, edges);
+      capture_queue_edge = -1000;
+      stream[0] = {4'd0, 1'b1, 1'b1, 1'b1, 1'b1, 12'h0A1, 12'h0B2};
+      queue_packet(make_header(OP_STREAM, DEST_UNICAST, 17, 1'b0, stream.size()), stream, 1'b1, 0,
+                   edges);
+      header = send_page_request(17, 1, 1'b0, 1'b1, 0);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 4, 32'h0000_0002, "invalid count after an overrun");
+      expect_word(frame, 5, 32'h00A1_00B2, "invalid list after an overrun");
+      header = send_page_request(17, 0, 1'b0, 1'b1, 0);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 1, 32'hA500_5251, "status after an overrun");
+      expect_word(frame, 5, 32'h0000_00A1, "held pattern after an overrun");
+    endtask
+
     // a disable that the engine first sees in the counting cycle of a session without memories
     task directed_session_stop(input int unsigned delay);
       logic [WordWidth-1:0] header;
@@ -1867,6 +1919,7 @@ module tb_node;
 
       repeat (resets) reset_points.push_back($urandom_range(1, packets - 1));
       defer_headers = 1'b1;
+      short_captures = 1'b1;
       ctrl_traffic = 1'b1;
       sent = 0;
       while (sent < packets) begin
@@ -1911,7 +1964,8 @@ module tb_node;
         schedule(edge_count + 2, EVENT_ENABLE, slot, 1'b1);
       end
       run(12);
-      defer_headers = 1'b0;
+      defer_headers  = 1'b0;
+      short_captures = 1'b0;
     endtask
   endclass
 
@@ -1964,6 +2018,7 @@ module tb_node;
     capture_queue_edge = -1000;
     pattern_counter = 1;
     defer_headers = 1'b0;
+    short_captures = 1'b0;
     stream_open = 1'b0;
     ctrl_traffic = 1'b0;
     tail = new();
@@ -1985,6 +2040,7 @@ module tb_node;
       bench.queue_cases(case_headers);
       bench.drain();
       bench.check_cases(case_headers);
+      bench.directed_overrun();
       bench.directed_session_stop(1);
       bench.directed_session_stop(0);
     end
@@ -2012,6 +2068,7 @@ module tb_node;
     $display(
         "%0d power drops, %0d loss clears, %0d deferred headers, %0d resets, %0d interrupt checks",
         power_drops, lost_clears, deferred_headers, reset_count, irq_checks);
+    $display("capture windows: %0d shifts held, %0d overruns", held_shifts, overruns);
 
     if (cfg_commits < 40 || cfg_refusals < 5 || status_fills < 100 || unavailable_fills < 50 ||
         power_drops < 8 || lost_clears < 3 || reset_count < 4 || literal_checks < 150 ||
