@@ -252,10 +252,13 @@ unit_design = $(if $(filter $(1),$(UNIT_NODE_BENCHES)),$(TOP_DESIGN_FILES) \
 unit_libraries = $(if $(filter $(1),$(UNIT_NODE_BENCHES)),$(call node_lib,default)/libenf_node.a) \
   $(if $(filter $(1),$(UNIT_NODE_PAIR_BENCHES)),$(foreach build,$(NODE_PAIR_BUILDS),$(call node_lib,$(build))/libenf_node.a))
 
+# the node bench takes its memories from the top-level SRAM model
+UNIT_TB_FILES_node := dv/model/enf_dv_pkg.sv dv/tb/enf_tb_pkg.sv dv/tb/enf_sram_model.sv dv/tb/enf_dpi.c
+
 $(SIM_DIR)/unit_%/sim: $(RUNTIME_STAMP) $(DESIGN_DEPS) $(DV_SHARED) $$(wildcard dv/unit/$$*/*) \
-  $$(call unit_libraries,$$*)
+  $$(call unit_libraries,$$*) $$(if $$(UNIT_TB_FILES_$$*),$$(UNIT_TB_FILES_$$*) $$(wildcard dv/model/*.svh))
 	$(call verilate,tb_$*,--output-groups $(UNIT_OUTPUT_GROUPS) $(call unit_design,$*) -f $(CHECKER_LIST) $(DV_SHARED) \
-	  $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp))
+	  $(if $(UNIT_TB_FILES_$*),+incdir+dv/model $(UNIT_TB_FILES_$*)) $(wildcard dv/unit/$*/*.sv dv/unit/$*/*.c dv/unit/$*/*.cpp))
 
 # node library
 # verilator writes the code of every instance of a large module apart, so 64 nodes came to 1.2 GB

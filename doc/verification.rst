@@ -313,9 +313,13 @@ own, with a reference written from the specification.
        response bit to decide whether a write was taken. Random traffic also
        sends STREAM packets into capture windows, so that shifts are held and
        packets overrun. Scan results are compared only once the settle time
-       has passed.
-     - ``node_random`` (3,000 packets) and ``node_long`` (10,000 packets,
-       with a broadcast write while a partition is off)
+       has passed. With ``+node_memories`` node 17 gets three memories from the
+       testbench SRAM model and a scheduler that grants as the specification
+       gives, and one MBIST session on two lanes is checked against request,
+       operation and result timing typed from section Test sequence.
+     - ``node_random`` and ``node_seed11`` (3,000 packets each),
+       ``node_long`` (10,000 packets, with a broadcast write while a
+       partition is off), ``node_cases`` and ``node_memories``
    * - ``unit_mbist``
      - One node's MBIST engine, collars and memory fail log with SRAM models,
        a scheduler stub and a BIRA stub, against a reference run of every

@@ -258,6 +258,9 @@ package node_model_pkg;
     longint session_edge;
     longint stop_edge;
 
+    // set for a node whose memory tests the testbench checks itself
+    bit mbist_unmodeled;
+
     bit trace;
 
     function void note(input string text);
@@ -267,6 +270,7 @@ package node_model_pkg;
     function new(input int unsigned node_id, input int unsigned chain_length);
       id = node_id;
       chains = new(chain_length);
+      mbist_unmodeled = 1'b0;
       next_tag = 1;
       reset();
     endfunction
@@ -476,6 +480,11 @@ package node_model_pkg;
       status.repair_pending = repair_pending();
       status.stream_error = stream_error;
       status.capture_overrun = capture_overrun;
+      if (mbist_unmodeled) begin
+        free.mbist_busy = 1'b1;
+        free.mbist_done = 1'b1;
+        free.mbist_fail = 1'b1;
+      end
       if (settling(now) || active) free.results_pending = 1'b1;
       if (settling(now)) begin
         free.capture_overrun = 1'b1;
@@ -617,6 +626,7 @@ package node_model_pkg;
             6: word = mbist_setup;
             default: ;
           endcase
+          if (mbist_unmodeled) care = '0;
         end
         7: if (word_number == 4) word = unfused_mask();
         8, 9, 10, 11: begin

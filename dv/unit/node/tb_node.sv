@@ -14,6 +14,8 @@ module tb_node;
   localparam int unsigned CommandGap = 10;
   localparam int unsigned FirstWordEdge = 8;
   localparam int unsigned FirstAccessEdge = 2;
+  localparam int unsigned SchedCap = 4;
+  localparam int unsigned MemorySlot = 1;
 
   typedef enum int {
     EVENT_POWER,
@@ -102,6 +104,8 @@ module tb_node;
   logic regs_node_enable[NodeTotal];
 
   logic [NodeTotal-1:0][2:0] node_sched_request;
+  logic [NodeTotal-1:0][2:0] sched_grant;
+  int unsigned sched_pointer;
   logic [NodeTotal-1:0] node_regs_irq;
   logic [NodeTotal-1:0][ChainCount-1:0] scan_si;
   logic [NodeTotal-1:0] scan_en;
@@ -184,7 +188,7 @@ module tb_node;
         .ctrl_in_word      (ctrl_word[node]),
         .ctrl_out_word     (ctrl_word[node+1]),
         .node_sched_request(node_sched_request[node]),
-        .sched_node_grant  (3'd0),
+        .sched_node_grant  (sched_grant[node]),
         .node_regs_irq     (node_regs_irq[node]),
         .scan_si           (scan_si[node]),
         .scan_so           (scan_so[node]),
@@ -195,6 +199,44 @@ module tb_node;
         .mem_desc          (mem_desc[node]),
         .mem_repair        (mem_repair[node])
     );
+  end
+
+  enf_sram_model #(
+      .NODE_COUNT(NodeTotal)
+  ) u_sram (
+      .clk       (clk),
+      .mem_req   (mem_req),
+      .mem_repair(mem_repair),
+      .mem_rdata (mem_rdata),
+      .mem_desc  (mem_desc)
+  );
+
+  // scheduler with a cap of four lanes and a round-robin pointer
+  always_ff @(posedge clk or negedge rst_n) begin
+    int unsigned used;
+    int unsigned slot;
+    if (!rst_n) begin
+      sched_grant   <= '0;
+      sched_pointer <= 0;
+    end else begin
+      used = 0;
+      for (int unsigned node = 0; node < NodeTotal; node++) begin
+        used += sched_grant[node];
+        if (sched_grant[node] != '0 && node_sched_request[node] == '0) sched_grant[node] <= '0;
+      end
+      for (int unsigned step = 0; step < NodeTotal; step++) begin
+        slot = (sched_pointer + step) % NodeTotal;
+        if (node_sched_request[slot] != '0 && sched_grant[slot] == '0) begin
+          if (used + (node_sched_request[slot] < SchedCap ? node_sched_request[slot] : SchedCap) <=
+              SchedCap) begin
+            sched_grant[slot] <= node_sched_request[slot] < SchedCap ? node_sched_request[slot] :
+                3'(SchedCap);
+            sched_pointer <= (slot + 1) % NodeTotal;
+          end
+          break;
+        end
+      end
+    end
   end
 
   initial begin
@@ -833,7 +875,8 @@ module tb_node;
         end
 
         // units without memories or grants stay idle
-        if (node_sched_request[slot] !== '0 || mem_req[slot] !== '0) begin
+        if (!models[slot].mbist_unmodeled && (node_sched_request[slot] !== '0 ||
+                                               mem_req[slot] !== '0)) begin
           fail($sformatf("edge %0d node %0d memory test outputs not idle", edge_count, NodeIds[slot]
                ));
         end
@@ -910,6 +953,7 @@ module tb_node;
       edge_count++;
       model_edge();
       @(negedge clk);
+      enf_tb_pkg::cycle_count++;
       settle_answers();
       chain_env();
       compare_outputs();
@@ -1533,6 +1577,71 @@ module tb_node;
       expect_word(frame, 5, 32'h0000_00A1, "held pattern after an overrun");
     endtask
 
+    // a session of three memories on two lanes, each of 8 words under March C- with one background
+    task directed_memories();
+      localparam int unsigned Operations = 80;
+      word_queue_t payload;
+      frame_record frame;
+      logic [WordWidth-1:0] header;
+      logic [WordWidth-1:0] state;
+      longint edges[$];
+      longint trailer;
+      longint start[3];
+      longint last_done;
+      bit active;
+      logic [2:0] request;
+
+      payload.push_back(32'h0000_0070);
+      payload.push_back(32'h0000_0212);
+      repeat (MbistLength - 2) payload.push_back('0);
+      queue_packet(make_header(OP_MBIST, DEST_UNICAST, NodeIds[MemorySlot], 1'b0, MbistLength),
+                   payload, 1'b1, 0, edges);
+
+      // delivered in the cycle before the hop register of the node holds it
+      trailer   = edges[edges.size()-1] + MemorySlot - 1;
+      start[0]  = trailer + 5;
+      start[1]  = trailer + 5;
+      start[2]  = start[0] + 9 + Operations;
+      last_done = start[2] + 8 + Operations;
+      while (edge_count < last_done + 20) begin
+        tick();
+        request = edge_count >= trailer + 2 && edge_count < last_done + 2 ? 3'd2 : 3'd0;
+        literal_checks++;
+        if (node_sched_request[MemorySlot] !== request) begin
+          fail($sformatf(
+               "cycle %0d: request %0d, expected %0d",
+               edge_count,
+               node_sched_request[MemorySlot],
+               request
+               ));
+        end
+        for (int unsigned memory = 0; memory < MemPerNode; memory++) begin
+          active = memory >= 4 && memory < 7 && edge_count >= start[memory-4] + 3 &&
+              edge_count < start[memory-4] + 3 + Operations;
+          if ((mem_req[MemorySlot][memory].rd_en | mem_req[MemorySlot][memory].wr_en) !== active)
+          begin
+            fail($sformatf(
+                 "cycle %0d: memory %0d operation %b, expected %b",
+                 edge_count,
+                 memory,
+                 mem_req[MemorySlot][memory].rd_en | mem_req[MemorySlot][memory].wr_en,
+                 active
+                 ));
+          end
+        end
+      end
+
+      header = send_page_request(NodeIds[MemorySlot], 4, 1'b0, 1'b1, 0);
+      drain();
+      frame = take_frame(header);
+      state = frame == null || frame.payload.size() < 2 ? 'x : frame.payload[1];
+      literal_checks++;
+      if (state[8:0] !== 9'h092) fail($sformatf("MBIST state after the session is %h", state));
+      expect_word(frame, 2, 32'h0000_0070, "memory select");
+      expect_word(frame, 3, 32'h0000_0070, "tested mask");
+      expect_word(frame, 4, 32'h0000_0000, "failed mask");
+    endtask
+
     // a disable that the engine first sees in the counting cycle of a session without memories
     task directed_session_stop(input int unsigned delay);
       logic [WordWidth-1:0] header;
@@ -2000,8 +2109,19 @@ module tb_node;
       foreach (env_chain[slot][chain]) env_chain[slot][chain] = $urandom();
     end
     scan_so = '0;
-    mem_rdata = '0;
-    mem_desc = '0;
+    if ($test$plusargs("node_memories")) begin
+      for (int unsigned memory = 4; memory < 7; memory++) begin
+        enf_dv_pkg::sram_setup.describe(MemorySlot, memory,
+                                        '{
+                                            present: 1'b1,
+                                            two_port: memory == 5,
+                                            addr_bits: 4'd3,
+                                            column_mux_log2: 2'(memory - 4),
+                                            data_width_minus_one: 6'd3
+                                        });
+      end
+      models[MemorySlot].mbist_unmodeled = 1'b1;
+    end
     ring_word[0] = '0;
     ctrl_word[0] = '0;
 
@@ -2026,6 +2146,17 @@ module tb_node;
     bench.run(3);
     bench.schedule(edge_count + 2, EVENT_RESET, 0, 1'b1);
     bench.run(FirstWordEdge + 2);
+
+    // memories on one node, with results typed from the specification
+    if ($test$plusargs("node_memories")) begin
+      bench.directed_memories();
+      errors += enf_tb_pkg::checks_failed;
+      $display("memory case: %0d literal checks", literal_checks);
+      if (literal_checks < 200) fail("memory case checked too little");
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
 
     bench.directed_basic();
     bench.directed_groups();
@@ -2083,6 +2214,7 @@ module tb_node;
         fail($sformatf("page %0d filled only %0d times", page, page_fills[page]));
     end
     if (unspecified_hits != 0) fail("test stepped into the power-on window");
+    errors += enf_tb_pkg::checks_failed;
 
     if (errors == 0) begin
       $display("TEST PASSED");
