@@ -315,8 +315,10 @@ own, with a reference written from the specification.
        packets overrun. Scan results are compared only once the settle time
        has passed. With ``+node_memories`` node 17 gets three memories from the
        testbench SRAM model and a scheduler that grants as the specification
-       gives, and one MBIST session on two lanes is checked against request,
-       operation and result timing typed from section Test sequence.
+       gives. An MBIST session on two lanes, and one that a disable stops
+       while its third memory is in test, are checked against request,
+       operation and result timing typed from sections Test sequence and
+       Test scheduler.
      - ``node_random`` and ``node_seed11`` (3,000 packets each),
        ``node_long`` (10,000 packets, with a broadcast write while a
        partition is off), ``node_cases`` and ``node_memories``

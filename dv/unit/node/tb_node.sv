@@ -1577,8 +1577,9 @@ module tb_node;
       expect_word(frame, 5, 32'h0000_00A1, "held pattern after an overrun");
     endtask
 
-    // a session of three memories on two lanes, each of 8 words under March C- with one background
-    task directed_memories();
+    // a session of three memories on two lanes, each of 8 words under March C- with one background,
+    // optionally stopped by a disable while the third memory is in test
+    task directed_memories(input bit stop);
       localparam int unsigned Operations = 80;
       word_queue_t payload;
       frame_record frame;
@@ -1588,6 +1589,8 @@ module tb_node;
       longint trailer;
       longint start[3];
       longint last_done;
+      longint seen;
+      longint request_end;
       bit active;
       logic [2:0] request;
 
@@ -1598,14 +1601,20 @@ module tb_node;
                    payload, 1'b1, 0, edges);
 
       // delivered in the cycle before the hop register of the node holds it
-      trailer   = edges[edges.size()-1] + MemorySlot - 1;
-      start[0]  = trailer + 5;
-      start[1]  = trailer + 5;
-      start[2]  = start[0] + 9 + Operations;
+      trailer = edges[edges.size()-1] + MemorySlot - 1;
+      start[0] = trailer + 5;
+      start[1] = trailer + 5;
+      start[2] = start[0] + 9 + Operations;
       last_done = start[2] + 8 + Operations;
+      seen = stop ? start[2] + 3 + 20 : last_done + 100;
+      request_end = stop ? seen + 1 : last_done + 2;
+      if (stop) begin
+        schedule(seen, EVENT_ENABLE, MemorySlot, 1'b0);
+        schedule(seen + 6, EVENT_ENABLE, MemorySlot, 1'b1);
+      end
       while (edge_count < last_done + 20) begin
         tick();
-        request = edge_count >= trailer + 2 && edge_count < last_done + 2 ? 3'd2 : 3'd0;
+        request = edge_count >= trailer + 2 && edge_count < request_end ? 3'd2 : 3'd0;
         literal_checks++;
         if (node_sched_request[MemorySlot] !== request) begin
           fail($sformatf(
@@ -1617,7 +1626,7 @@ module tb_node;
         end
         for (int unsigned memory = 0; memory < MemPerNode; memory++) begin
           active = memory >= 4 && memory < 7 && edge_count >= start[memory-4] + 3 &&
-              edge_count < start[memory-4] + 3 + Operations;
+              edge_count < start[memory-4] + 3 + Operations && edge_count <= seen;
           if ((mem_req[MemorySlot][memory].rd_en | mem_req[MemorySlot][memory].wr_en) !== active)
           begin
             fail($sformatf(
@@ -1636,9 +1645,11 @@ module tb_node;
       frame = take_frame(header);
       state = frame == null || frame.payload.size() < 2 ? 'x : frame.payload[1];
       literal_checks++;
-      if (state[8:0] !== 9'h092) fail($sformatf("MBIST state after the session is %h", state));
+      if (state[12:0] !== 13'h0E92) begin
+        fail($sformatf("MBIST state after the session is %h", state));
+      end
       expect_word(frame, 2, 32'h0000_0070, "memory select");
-      expect_word(frame, 3, 32'h0000_0070, "tested mask");
+      expect_word(frame, 3, stop ? 32'h0000_0030 : 32'h0000_0070, "tested mask");
       expect_word(frame, 4, 32'h0000_0000, "failed mask");
     endtask
 
@@ -2149,10 +2160,13 @@ module tb_node;
 
     // memories on one node, with results typed from the specification
     if ($test$plusargs("node_memories")) begin
-      bench.directed_memories();
+      bench.directed_memories(1'b1);
+      bench.send_clear(NodeIds[MemorySlot]);
+      bench.drain();
+      bench.directed_memories(1'b0);
       errors += enf_tb_pkg::checks_failed;
       $display("memory case: %0d literal checks", literal_checks);
-      if (literal_checks < 200) fail("memory case checked too little");
+      if (literal_checks < 400) fail("memory case checked too little");
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED with %0d errors", errors);
       $finish;
