@@ -806,7 +806,8 @@ shift then starts one cycle after X. The sequence is exact.
      - Shifting is allowed again.
 
 From cycle T+1 to cycle X-1 the node can hold one complete shift that waits for
-shifting to resume. A shift-data word that is in the node's hop register in
+shifting to resume. A shift past the first ``chain_length`` shifts of its
+pattern gives no pulse and is never held. A shift-data word that is in the node's hop register in
 that window while a complete shift is already held is a capture overrun. The
 word is dropped and the node treats the packet that carries it as if its
 trailer were bad, sets ``capture_overrun``, and clears its held valid bit. The
@@ -1450,6 +1451,12 @@ records, done pulses and request of cycle t and earlier count. In cycle t+1 the
 request falls, the lanes abort and command error 7 is recorded. A memory whose
 done pulse came in cycle t or earlier keeps its result, and only the memories
 still in test lose theirs.
+
+A session with no memory to test counts its memories in the cycle after its
+accepting trailer, which is its one cycle with ``mbist_busy`` high. A disable
+that the engine first sees in that cycle stops it with command error 7, and the
+stopped session then stays in progress for two more cycles before
+``mbist_done`` is set.
 
 Repair
 ======

@@ -305,12 +305,24 @@ own, with a reference written from the specification.
        repair registers and the interrupt line. With no memory present, every
        accepted MBIST packet has a one-cycle session, and a STREAM or CAPTURE
        header right behind its trailer is ignored and reported, while one a
-       cycle later is taken. Power, enable and core resets
-       fall in mid-traffic. A register read may show the state of the edge
-       before or after the one at which it passes the node, and scan results
-       are compared only once the settle time has passed.
-     - ``node_random`` (3,000 packets) and ``node_long`` (10,000 packets,
-       with a broadcast write while a partition is off)
+       cycle later is taken, and a disable in the counting cycle of such a
+       session stops it with command error 7. Power, enable and core resets
+       fall in mid-traffic, also next to register writes, MBIST packets and
+       capture windows. A register read must show the state of the cycle in
+       which it passes the node. An access to a partition that is leaving
+       reset may be answered either way, and the reference takes the node's
+       response bit to decide whether a write was taken. Random traffic also
+       sends STREAM packets into capture windows, so that shifts are held and
+       packets overrun. Scan results are compared only once the settle time
+       has passed. With ``+node_memories`` node 17 gets three memories from the
+       testbench SRAM model and a scheduler that grants as the specification
+       gives. An MBIST session on two lanes, and one that a disable stops
+       while its third memory is in test, are checked against request,
+       operation and result timing typed from sections Test sequence and
+       Test scheduler.
+     - ``node_random`` and ``node_seed11`` (3,000 packets each),
+       ``node_long`` (10,000 packets, with a broadcast write while a
+       partition is off), ``node_cases`` and ``node_memories``
    * - ``unit_mbist``
      - One node's MBIST engine, collars and memory fail log with SRAM models,
        a scheduler stub and a BIRA stub, against a reference run of every

@@ -40,10 +40,13 @@ package node_model_pkg;
   int unsigned power_drops;
   int unsigned mbist_accepts;
   int unsigned mbist_refusals;
+  int unsigned mbist_stops;
   int unsigned actions_accepted;
   int unsigned actions_refused;
   int unsigned masked_words;
   int unsigned ignored_packets;
+  int unsigned held_shifts;
+  int unsigned overruns;
 
   function automatic void fail(input string text);
     errors++;
@@ -221,9 +224,19 @@ package node_model_pkg;
     logic [63:0] stim_vector;
     logic [63:0] expect_vector;
     logic [63:0] mask_vector;
-    longint last_stream_trailer;
+    longint stream_settle;
     longint capture_end;
     longint capture_done;
+    int capture_settle;
+
+    // shift held through a capture window, and a packet that overran it
+    bit shift_held;
+    longint held_pulse;
+    int held_settle;
+    longint last_pulse;
+    bit capture_overrun;
+    bit overrun_open;
+    int overrun_index;
 
     // scan packet ignored in an MBIST session
     bit ignored_open;
@@ -243,6 +256,10 @@ package node_model_pkg;
     logic [3:0] action_code;
     bit action_unsure;
     longint session_edge;
+    longint stop_edge;
+
+    // set for a node whose memory tests the testbench checks itself
+    bit mbist_unmodeled;
 
     bit trace;
 
@@ -253,6 +270,7 @@ package node_model_pkg;
     function new(input int unsigned node_id, input int unsigned chain_length);
       id = node_id;
       chains = new(chain_length);
+      mbist_unmodeled = 1'b0;
       next_tag = 1;
       reset();
     endfunction
@@ -279,11 +297,11 @@ package node_model_pkg;
       irq_enable_edge = 0;
       foreach (slot_address[m, s]) begin
         slot_address[m][s] = '0;
-        slot_enable[m][s] = 1'b0;
-        slot_fused[m][s] = 1'b0;
+        slot_enable[m][s]  = 1'b0;
+        slot_fused[m][s]   = 1'b0;
       end
       repair_change_edge = 0;
-      repair_check_edge = 0;
+      repair_check_edge  = 0;
       reset_partition();
     endfunction
 
@@ -323,9 +341,17 @@ package node_model_pkg;
       ignored_open = 1'b0;
       ignored_prefix_seen = 1'b0;
       ignored_irq = 1'b0;
-      last_stream_trailer = -1000;
+      stream_settle = -1000;
       capture_end = -1000;
       capture_done = -1000;
+      capture_settle = 0;
+      shift_held = 1'b0;
+      held_pulse = -1000;
+      held_settle = 0;
+      last_pulse = -1000;
+      capture_overrun = 1'b0;
+      overrun_open = 1'b0;
+      overrun_index = 0;
       command_words = '{default: '0};
       mbist_done = 1'b0;
       mbist_select = '0;
@@ -337,6 +363,7 @@ package node_model_pkg;
       action_code = '0;
       action_unsure = 1'b0;
       session_edge = -1000;
+      stop_edge = -1000;
       chains.forget();
     endfunction
 
@@ -345,7 +372,7 @@ package node_model_pkg;
                             input int unsigned delay);
       if (trace) note($sformatf("interrupt bit %0d at %0d", bit_index, now));
       irq_status[bit_index] = 1'b1;
-      irq_known[bit_index] = 1'b1;
+      irq_known[bit_index]  = 1'b1;
       if (irq_settle[bit_index] < now + delay) irq_settle[bit_index] = now + delay;
     endfunction
 
@@ -380,19 +407,25 @@ package node_model_pkg;
       return power_history[2];
     endfunction
 
+    // a partition access at this edge while the partition reset may or may not have released
+    function bit partition_unsure(input longint now);
+      return power_history[2] && !(&power_history[5:2]);
+    endfunction
+
     function bit power_unsure(input longint now);
       return now < power_change_edge + PowerWindow;
     endfunction
 
     // the effects of a STREAM packet may show at any time from its header to its settle time
     function bit settling(input longint now);
-      return now < last_stream_trailer + SettleCycles || ignored_open ||
-          (scan_open && scan_opcode == OP_STREAM);
+      return now < stream_settle || ignored_open || (scan_open && scan_opcode == OP_STREAM);
     endfunction
 
     // with no memory to test, the session of an MBIST trailer latched at edge t is still in
     // progress when the next word is delivered, so a header latched at edge t+1 is ignored
+    // a session that a disable stops in its counting cycle holds for two more cycles
     function bit in_session(input longint now);
+      if (stop_edge == session_edge + 1) return now > session_edge && now <= session_edge + 3;
       return now == session_edge + 1;
     endfunction
 
@@ -446,8 +479,15 @@ package node_model_pkg;
       status.mbist_done = mbist_done;
       status.repair_pending = repair_pending();
       status.stream_error = stream_error;
+      status.capture_overrun = capture_overrun;
+      if (mbist_unmodeled) begin
+        free.mbist_busy = 1'b1;
+        free.mbist_done = 1'b1;
+        free.mbist_fail = 1'b1;
+      end
       if (settling(now) || active) free.results_pending = 1'b1;
       if (settling(now)) begin
+        free.capture_overrun = 1'b1;
         free.scan_fail = 1'b1;
         free.invalid_pattern = 1'b1;
         free.unobserved_pattern = 1'b1;
@@ -455,6 +495,7 @@ package node_model_pkg;
         free.stream_error = 1'b1;
       end
       if (results_unsure) begin
+        free.capture_overrun = 1'b1;
         free.scan_fail = 1'b1;
         free.fail_log_overflow = 1'b1;
       end
@@ -485,7 +526,7 @@ package node_model_pkg;
     function logic [WordWidth-1:0] repair_word(input int unsigned memory, input bit columns);
       logic [WordWidth-1:0] word;
       int unsigned first;
-      word  = '0;
+      word = '0;
       first = columns ? 2 : 0;
       word[8:0] = columns ? {1'b0, slot_address[memory][first][7:0]} : slot_address[memory][first];
       word[9] = slot_enable[memory][first];
@@ -531,7 +572,7 @@ package node_model_pkg;
             2, 3, 4: word = cfg_words[word_number-2];
             5: begin
               word[11:0] = held_index;
-              word[12] = held_valid;
+              word[12]   = held_valid;
               if (settling(now) || now < capture_done) care = '0;
             end
             6: begin
@@ -585,6 +626,7 @@ package node_model_pkg;
             6: word = mbist_setup;
             default: ;
           endcase
+          if (mbist_unmodeled) care = '0;
         end
         7: if (word_number == 4) word = unfused_mask();
         8, 9, 10, 11: begin
@@ -712,6 +754,7 @@ package node_model_pkg;
     function void scan_header(input enf_header_t word, input longint now);
       scan_open = 1'b0;
       ignored_open = 1'b0;
+      overrun_open = 1'b0;
       if (word.opcode != OP_STREAM && word.opcode != OP_CAPTURE) return;
       if (!config_valid) return;
       if (in_session(now)) begin
@@ -738,8 +781,17 @@ package node_model_pkg;
       segment_load = prefix[11:0];
       segment_unload = prefix[23:12];
       segment_start = segment_word[15:0];
-      note($sformatf("prefix %h start %0d at %0d, active %0b shifts %0d, held %0d valid %0b loaded %0b",
-                     prefix, segment_start, now, active, shifts, held_index, held_valid, loaded));
+      note($sformatf(
+           "prefix %h start %0d at %0d, active %0b shifts %0d, held %0d valid %0b loaded %0b",
+           prefix,
+           segment_start,
+           now,
+           active,
+           shifts,
+           held_index,
+           held_valid,
+           loaded
+           ));
 
       if (segment_first) begin
         if (active) begin
@@ -830,8 +882,7 @@ package node_model_pkg;
 
     // one payload word of a delivered STREAM packet, returns the word forwarded
     function logic [WordWidth-1:0] stream_word(input int unsigned word_index,
-                                               input logic [WordWidth-1:0] data,
-                                               input longint now,
+                                               input logic [WordWidth-1:0] data, input longint now,
                                                inout logic [WordWidth-1:0] care);
       int data_index;
       int position;
@@ -852,6 +903,26 @@ package node_model_pkg;
       position = data_index % div;
       shift = segment_start + data_index / div;
       source = shift - return_lag();
+      if (shift_held && now >= held_pulse) shift_held = 1'b0;
+
+      // the rest of an overrun packet passes, past two undefined return fields
+      if (overrun_open) begin
+        if (mode == SCAN_RETURN && word_index == overrun_index + 1) begin
+          for (int b = 0; b < width; b++) care[return_offset+b] = 1'b0;
+        end
+        return forwarded;
+      end
+      if (shift_held) begin
+        capture_overrun_at(word_index, now);
+        if (mode == SCAN_RETURN) for (int b = 0; b < width; b++) care[return_offset+b] = 1'b0;
+        return forwarded;
+      end
+
+      // with one shift of lag and a short settle, the chain outputs reach the return path late
+      if (mode == SCAN_RETURN && return_lag() == 1 && held_pulse > -1000 && now >= held_pulse &&
+          now <= held_pulse + 2 - 2 * held_settle) begin
+        for (int b = 0; b < width; b++) care[return_offset+b] = 1'b0;
+      end
 
       // returned data of the shift R earlier in this pattern
       if (mode == SCAN_RETURN && in_sequence) begin
@@ -876,6 +947,18 @@ package node_model_pkg;
       end
       if (position != div - 1) return forwarded;
 
+      if (shift < chain_length) begin
+        if (now + 2 < capture_end) begin
+          note($sformatf("shift %0d held until %0d at %0d", shift, capture_end, now));
+          shift_held  = 1'b1;
+          held_pulse  = capture_end;
+          held_settle = capture_settle;
+          held_shifts++;
+          last_pulse = capture_end;
+        end else begin
+          last_pulse = now + 2;
+        end
+      end
       if (in_sequence && shift < chain_length) issue_shift(shift, 1'b1);
       if (in_sequence) shifts++;
       stim_vector   = '0;
@@ -884,8 +967,23 @@ package node_model_pkg;
       return forwarded;
     endfunction
 
+    function void capture_overrun_at(input int unsigned word_index, input longint now);
+      note($sformatf("capture overrun at word %0d at %0d", word_index, now));
+      overrun_open  = 1'b1;
+      overrun_index = word_index;
+      if (!capture_overrun) irq_event(6, now, SettleCycles + 2);
+      capture_overrun = 1'b1;
+      clear_held();
+      stim_vector   = '0;
+      expect_vector = '0;
+      mask_vector   = '0;
+      overruns++;
+    endfunction
+
     function void stream_trailer(input bit good, input longint now);
-      last_stream_trailer = now;
+      stream_settle = now + SettleCycles;
+      if (last_pulse + SettleCycles - 1 > stream_settle)
+        stream_settle = last_pulse + SettleCycles - 1;
       if (!segment_seen) return;
       if (!in_sequence) begin
         if (!segment_repeat) begin
@@ -915,7 +1013,9 @@ package node_model_pkg;
       end
       start = now + 2;
       if (capture_end > start) start = capture_end;
+      if (shift_held && held_pulse + 1 > start) start = held_pulse + 1;
       capture_end = start + 3 * settle + (pulses - 1) * spacing + 1;
+      capture_settle = settle;
       capture_done = capture_end + CaptureMargin;
       chains.capture(pulses);
       held_valid = loaded;
@@ -935,7 +1035,7 @@ package node_model_pkg;
       stream_error = 1'b1;
       if (ignored_irq) begin
         irq_status[5] = 1'b1;
-        irq_known[5] = 1'b1;
+        irq_known[5]  = 1'b1;
         irq_settle[5] = Never;
       end
       ignored_packets++;
@@ -949,7 +1049,7 @@ package node_model_pkg;
 
     function void ignore_trailer(input longint now);
       ignored_open = 1'b0;
-      last_stream_trailer = now;
+      if (now + SettleCycles > stream_settle) stream_settle = now + SettleCycles;
       if (ignored_irq) irq_settle[5] = now + SettleCycles + 2;
       if (ignored_opcode != OP_STREAM || !ignored_prefix_seen) return;
       if (prefix[26]) append_invalid(prefix[11:0]);
@@ -964,8 +1064,9 @@ package node_model_pkg;
       if (!scan_open) return;
       note($sformatf("trailer of opcode %0d good %0b at %0d", scan_opcode, good, now));
       scan_open = 1'b0;
-      if (scan_opcode == OP_STREAM) stream_trailer(good, now);
+      if (scan_opcode == OP_STREAM) stream_trailer(good && !overrun_open, now);
       else if (good) capture_trailer(now);
+      overrun_open = 1'b0;
     endfunction
 
     // memory test request with no memory present, and repair actions
@@ -981,12 +1082,20 @@ package node_model_pkg;
         return;
       end
       mbist_select = command_words[0];
-      mbist_setup = command_words[1];
-      mbist_done = 1'b1;
+      mbist_setup  = command_words[1];
+      mbist_done   = 1'b1;
       irq_event(0, now, IrqSettle);
       command_edge = now;
       session_edge = now;
       mbist_accepts++;
+
+      // the engine counts the selected memories in the cycle after the trailer, where it can
+      // already see a disable that the router did not see for the trailer
+      if (!enable_history[0]) begin
+        note($sformatf("session stopped in its counting cycle at %0d", now));
+        stop_edge = now + 1;
+        mbist_stops++;
+      end
     endfunction
 
     function void action_request(input logic [WordWidth-1:0] data, input longint now);
@@ -1000,8 +1109,8 @@ package node_model_pkg;
         actions_refused++;
         return;
       end
-      action_edge = now;
-      action_code = data[3:0];
+      action_edge   = now;
+      action_code   = data[3:0];
       action_unsure = settling(now) || active;
       actions_accepted++;
     endfunction
@@ -1034,6 +1143,7 @@ package node_model_pkg;
           unobserved_list.delete();
           unobserved_count = 0;
           stream_error = 1'b0;
+          capture_overrun = 1'b0;
           mbist_done = 1'b0;
         end
         default: ;
@@ -1045,6 +1155,7 @@ package node_model_pkg;
                                   input bit enable_in, input longint now,
                                   inout logic [WordWidth-1:0] care);
       enf_ring_word_t out_word;
+      if (now == stop_edge && !partition_off) record_error(7, now);
       out_word = route(word, power_in, enable_in, now, care);
       if (now == action_edge + 1) run_action(now);
       return out_word;
@@ -1175,8 +1286,13 @@ package node_model_pkg;
 
         KIND_TRAILER: begin
           if (trace) begin
-            note($sformatf("trailer ok %0b at %0d, match %0b accept %s", word.trailer_ok, now,
-                           match, accept.name()));
+            note($sformatf(
+                 "trailer ok %0b at %0d, match %0b accept %s",
+                 word.trailer_ok,
+                 now,
+                 match,
+                 accept.name()
+                 ));
           end
           if (match && accept != ACCEPT_NO && decided("trailer")) begin
             unique case (header.opcode)
@@ -1227,20 +1343,19 @@ package node_model_pkg;
       return power_applied() && &power_history[5:2] && enable_history[1];
     endfunction
 
-    function logic [WordWidth-1:0] register_value(input int unsigned register,
-                                                  input logic [WordWidth-1:0] data,
-                                                  input longint now,
-                                                  output logic [WordWidth-1:0] care);
+    function logic [WordWidth-1:0] register_value(
+        input int unsigned register, input logic [WordWidth-1:0] data, input longint now,
+        output logic [WordWidth-1:0] care);
       logic [WordWidth-1:0] word;
       word = '0;
       care = '1;
       case (register)
         0: begin
           word[5:0] = 6'(id);
-          word[6] = power_applied();
-          word[7] = enable_history[1];
-          word[8] = available_now();
-          word[9] = results_lost;
+          word[6]   = power_applied();
+          word[7]   = enable_history[1];
+          word[8]   = available_now();
+          word[9]   = results_lost;
           if (power_unsure(now) || now < enable_change_edge + PowerWindow) care[8:6] = '0;
         end
         1: begin
@@ -1272,11 +1387,11 @@ package node_model_pkg;
                                  input longint now);
       if (trace) note($sformatf("write %02h %h at %0d", register, data, now));
       case (register)
-        0: if (data[9]) results_lost = 1'b0;
+        0: if (data[9] && !(power_history[3] && !power_applied())) results_lost = 1'b0;
         2: begin
           for (int b = 0; b < NodeIrqBits; b++) begin
             if (!data[b]) continue;
-            irq_known[b] = now >= irq_settle[b];
+            irq_known[b]  = now >= irq_settle[b];
             irq_status[b] = 1'b0;
           end
           irq_enable_edge = now;
@@ -1289,8 +1404,8 @@ package node_model_pkg;
           if (data[0]) begin
             foreach (slot_fused[m, s]) begin
               if (slot_fused[m][s]) begin
-                slot_fused[m][s] = 1'b0;
-                slot_enable[m][s] = 1'b0;
+                slot_fused[m][s]   = 1'b0;
+                slot_enable[m][s]  = 1'b0;
                 slot_address[m][s] = '0;
                 repair_change_edge = now;
               end
@@ -1305,7 +1420,10 @@ package node_model_pkg;
             stage_commits++;
           end
         end
-        12: action_request(data, now);
+        12: begin
+          if (power_history[1]) action_request(data, now);
+          else note($sformatf("action write lost to a power-off at %0d", now));
+        end
         default: ;
       endcase
     endfunction
