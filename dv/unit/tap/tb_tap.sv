@@ -84,6 +84,7 @@ module tb_tap;
   int unsigned           tms_resets;
   int unsigned           core_resets;
   int unsigned           status_reads;
+  int unsigned           paused_scans;
 
   enf_tap_bridge u_dut (
       .tck              (tck),
@@ -99,6 +100,9 @@ module tb_tap;
       .tap_ingress_abort(tap_ingress_abort),
       .ingress_tap_owner(ingress_tap_owner)
   );
+
+  // edges that ended in each state
+  int unsigned state_visits[16];
 
   function automatic void fail(input string message);
     errors++;
@@ -199,6 +203,7 @@ module tb_tap;
         model_ir = CodeBypass;
       end
       model_state = next_state(model_state, mode);
+      if (tap_checks_on) state_visits[int'(model_state)]++;
     end
     #(tck_half - 0.5ns);
     tck = 1'b0;
@@ -296,6 +301,50 @@ module tb_tap;
     end
     clock_tap(1'b1, 1'b0, bit_out);
     clock_tap(chain, 1'b0, bit_out);
+  endtask
+
+  // A scan that leaves shift after bit pause_at - 1, waits in pause for pause_cycles more periods
+  // and returns through exit2. With pause_at equal to the length it pauses after the last bit and
+  // goes from exit2 to update.
+  task automatic scan_paused(input bit instruction, input int unsigned length,
+                             input logic [63:0] data_in, input int unsigned pause_at,
+                             input int unsigned pause_cycles, output logic [63:0] data_out);
+    logic bit_out;
+    data_out = '0;
+    enter_idle();
+    if (model_state != SELECT_DR) begin
+      clock_tap(1'b1, 1'b0, bit_out);
+    end
+    if (instruction) begin
+      clock_tap(1'b1, 1'b0, bit_out);
+    end
+    clock_tap(1'b0, 1'b0, bit_out);
+    clock_tap(1'b0, 1'b0, bit_out);
+    for (int unsigned index = 0; index < length; index++) begin
+      clock_tap(index == length - 1 || index + 1 == pause_at, data_in[index], bit_out);
+      data_out[index] = bit_out;
+      if (index + 1 == pause_at) begin
+        repeat (pause_cycles + 1) clock_tap(1'b0, 1'b0, bit_out);
+        if (model_state != (instruction ? PAUSE_IR : PAUSE_DR)) begin
+          fail($sformatf("paused scan left the model in %s", model_state.name()));
+        end
+        clock_tap(1'b1, 1'b0, bit_out);
+        if (index != length - 1) begin
+          clock_tap(1'b0, 1'b0, bit_out);
+        end
+      end
+    end
+    clock_tap(1'b1, 1'b0, bit_out);
+    clock_tap(1'b0, 1'b0, bit_out);
+    paused_scans++;
+  endtask
+
+  task automatic load_ir_paused(input logic [3:0] code);
+    logic [63:0] data_out;
+    scan_paused(1'b1, 4, 64'(code), $urandom_range(1, 4), $urandom_range(0, 3), data_out);
+    if (data_out[3:0] !== 4'b0001 || model_ir != code) begin
+      fail($sformatf("paused ir scan captured %b, model ir %h", data_out[3:0], model_ir));
+    end
   endtask
 
   task automatic load_ir(input logic [3:0] code);
@@ -594,6 +643,62 @@ module tb_tap;
     expect_all_delivered();
   endtask
 
+  // scans through pause-dr, pause-ir and both exit2 states, pausing inside the shift and after its
+  // last bit
+  task automatic phase_pause(input int unsigned count);
+    logic       [63:0] data_in;
+    logic       [63:0] data_out;
+    logic       [32:0] word;
+    pushed_t           entry;
+    tap_state_e        pause_states[4] = '{PAUSE_DR, EXIT2_DR, PAUSE_IR, EXIT2_IR};
+    ready_percent = 50;
+    ingress_tap_owner = 1'b0;
+    reset_by_tms();
+    drop_expected = 1'b0;
+    drop_possible = 1'b0;
+    forget_after_reset();
+
+    load_ir_paused(CodeBypass);
+    data_in = {$urandom, $urandom};
+    scan_paused(1'b0, 24, data_in, $urandom_range(1, 24), $urandom_range(0, 5), data_out);
+    if (data_out[23:0] !== {data_in[22:0], 1'b0}) begin
+      fail($sformatf("paused bypass shifted out %h for %h", data_out[23:0], data_in[23:0]));
+    end
+
+    load_ir_paused(CodeTapStatus);
+    scan_paused(1'b0, 32, 64'($urandom), $urandom_range(1, 31), $urandom_range(0, 5), data_out);
+    if (data_out[31:0] !== status_word(0, 0, 1, 0, 0, 0)) begin
+      fail($sformatf("paused tapstatus scan gave %h", data_out[31:0]));
+    end
+
+    // packet words, every one paused somewhere in its 33 bits or after them
+    load_ir_paused(CodePacket);
+    for (int unsigned index = 0; index < count; index++) begin
+      word = next_word(index == count - 1 || $urandom_range(5) == 0);
+      scan_paused(1'b0, 33, 64'(word), (index % 4 == 3) ? 33 : $urandom_range(1, 32),
+                  $urandom_range(0, 6), data_out);
+      if (data_out[32:1] !== '0 || data_out[0] !== 1'b1) begin
+        fail($sformatf("paused packet capture %h, expected room", data_out[32:0]));
+      end
+      entry.word = word;
+      entry.room = data_out[0];
+      pushed_queue.push_back(entry);
+      streamed_count++;
+    end
+    expect_all_delivered();
+    check_status("after paused scans", status_word(0, 0, 1, 0, 0, 0), '1);
+
+    foreach (state_visits[index]) begin
+      tap_state_e state = tap_state_e'(index);
+      $display("state %s reached by %0d edges", state.name(), state_visits[index]);
+    end
+    foreach (pause_states[i]) begin
+      if (state_visits[int'(pause_states[i])] == 0) begin
+        fail($sformatf("%s was never entered", pause_states[i].name()));
+      end
+    end
+  endtask
+
   // random mix with resets in mid-traffic
   task automatic phase_random(input int unsigned rounds);
     logic [31:0] status;
@@ -699,14 +804,15 @@ module tb_tap;
     phase_tck_reset(1'b0, 1'b1);
     phase_core_reset();
     phase_random(rounds);
+    phase_pause(40);
 
     if (words_offered_in_reset != 0) begin
       fail($sformatf("%0d words offered in core reset", words_offered_in_reset));
     end
     $display("words %0d matched, %0d dropped, %0d streamed, %0d captured without room",
              matched_count, skipped_count, streamed_count, room_zero_count);
-    $display("resets: %0d trst, %0d tms, %0d core; %0d aborts, %0d status reads", tck_resets,
-             tms_resets, core_resets, abort_count, status_reads);
+    $display("resets: %0d trst, %0d tms, %0d core; %0d aborts, %0d status reads, %0d paused scans",
+             tck_resets, tms_resets, core_resets, abort_count, status_reads, paused_scans);
     if (matched_count == 0 || skipped_count == 0 || abort_count == 0) begin
       fail("a case was not reached");
     end
