@@ -170,6 +170,14 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       ports_test = new(env, name, kind);
       return ports_test;
     end
+    "top_reset_first_access": begin
+      enf_test_reset_first reset_first = new(env);
+      return reset_first;
+    end
+    "top_tap_pause": begin
+      enf_test_tap_pause tap_pause = new(env);
+      return tap_pause;
+    end
     "top_mbist_repair": begin
       enf_test_mbist_repair mbist_repair = new(env);
       return mbist_repair;
