@@ -270,6 +270,7 @@ class enf_mem_context;
   enf_spare_alloc alloc;
   bit trace;
   int unsigned misses;
+  string miss_cases[$];
   int unsigned bist_cap = 8;
 
   function new(input int unsigned node_count);
@@ -459,7 +460,7 @@ class enf_mem_context;
   endfunction
 
   // BIRA of the specification, and the exhaustive allocator's verdict on the cells seen
-  function void analyze(input enf_mem_test test, input enf_repair_reg_t applied,
+  function void analyze(input int node, input enf_mem_test test, input enf_repair_reg_t applied,
                         input enf_repair_reg_t pending);
     enf_bira_model bira = new();
     enf_spare_budget budget = new();
@@ -477,9 +478,11 @@ class enf_mem_context;
     budget.from_slots(applied, pending);
     test.exhaustive_repairable = alloc.repairable(cells, budget);
     if (test.exhaustive_repairable && !test.result.repairable && test.records.size() != 0) begin
+      string text = "";
+      foreach (cells[i]) text = {text, $sformatf(" (%0d, %0d)", cells[i].row, cells[i].column)};
       misses++;
-      $display("memory model: the BIRA algorithm leaves memory %0d unrepairable, which the %s",
-               test.memory, "exhaustive allocator repairs");
+      miss_cases.push_back($sformatf("node %0d memory %0d, applied %h, pending %h, cells%s", node,
+                                     test.memory, applied, pending, text));
     end
   endfunction
 endclass
@@ -827,7 +830,7 @@ class enf_mem_node;
         test = new();
         test.memory = m;
         ctx.run_memory(node, test, setup, march, repair[m]);
-        if (mem_enable_bira) ctx.analyze(test, repair[m], store[m].slots);
+        if (mem_enable_bira) ctx.analyze(node, test, repair[m], store[m].slots);
         else
           test.result = '{
               valid: 1'b1,

@@ -46,6 +46,14 @@ virtual class enf_test;
       check(left == 0, $sformatf("axis out: %0d expected words never left the port", left));
     end
     check(env.apb.failures == 0, $sformatf("apb: %0d transfers did not complete", env.apb.failures));
+
+    // memories that the exhaustive allocator repairs within the free spares
+    foreach (env.model.ctx.mem.miss_cases[i]) begin
+      note($sformatf("BIRA leaves unrepairable: %s", env.model.ctx.mem.miss_cases[i]));
+    end
+    check(env.model.ctx.mem.misses == 0, $sformatf(
+          "%0d memories flagged unrepairable that the exhaustive allocator repairs",
+          env.model.ctx.mem.misses));
     check(hop_words_checked > 0, "hop monitors checked no words");
     check(hop_violations == 0, $sformatf(
           "%0d forwarding violations at the hop monitors", hop_violations));

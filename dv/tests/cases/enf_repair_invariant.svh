@@ -61,6 +61,9 @@ class enf_repair_invariant;
       if (added != '0) return "slots added by a test without fails";
       return "";
     end
+    if (test.exhaustive_repairable && !rows[31]) begin
+      return "not repairable, although the exhaustive allocator covers it with the free spares";
+    end
     if (!rows[31]) begin
       if (!columns[31]) return "a failed test neither repairable nor flagged";
       if (added != '0) return "an unrepairable result added slots";
