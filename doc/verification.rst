@@ -99,6 +99,10 @@ assignment of each free row spare to a failing row, or to none, and of each
 free column spare to a failing column, or to none, without regard to the order
 in which the fails arrived. It also checks the invariant of a repairable
 result, that the new slots cover every failing cell and use only free spares.
+A top-level test fails when a memory that the allocator repairs with the free
+spares of its test is left unrepairable by the model's BIRA, which the
+scoreboard holds the design to. Tests that read a result store entry after the
+session also fail when the node shows such a memory not repairable.
 
 Three parts of the model are independent implementations. The spare allocator
 judges the BIRA without following its algorithm. Every CRC is computed
@@ -369,7 +373,9 @@ own, with a reference written from the specification.
    * - ``unit_tap``
      - The TAP bridge against an IEEE 1149.1 reference, with back-to-back
        packet words, a full FIFO, TCK and core resets with words in the FIFO,
-       and a random mix with resets in mid-traffic.
+       a random mix with resets in mid-traffic, and IR, TAPSTATUS, BYPASS and
+       PACKET scans that pause inside the shift or after its last bit and
+       return through Exit2.
      - ``tap_random`` (20 ns TCK) and ``tap_slow`` (73.13 ns TCK)
    * - ``unit_axis``
      - The AXI4-Stream ingress and egress with their credit loop, with a
@@ -505,8 +511,9 @@ The findings of the design review keep their tests in the review tables.
    * - Invariant: a repairable BIRA result covers every fail within the spares
      - The allocator's invariant check on every result of ``bira_target3``
        and ``bira_exact``, the bound checker of ``bira_smoke`` and
-       ``bira_smoke_long``, and the model's result stores and repair
-       registers in every ``top_mbist_*`` test.
+       ``bira_smoke_long``, the model's result stores and repair
+       registers in every ``top_mbist_*`` test, and the exhaustive
+       allocator's verdict on every memory in every top-level test.
      - in make test
    * - Corner case: slice reconfigured between back-to-back packets
      - ``top_scan_reconfig``, with the CFG trailer in cycle t and the next
@@ -568,7 +575,9 @@ The findings of the design review keep their tests in the review tables.
      - ``top_bypass``. ``top_ports_power`` powers a partition off inside an
        AXI4-Stream packet and on inside a TAP packet, and sends a header that
        reaches a node at edge e+1 and one at edge e+5 of its power-on, which
-       must find it unavailable and available.
+       must find it unavailable and available. ``top_reset_first_access``
+       adds a header at edge e+4, which may find either and is compared with
+       the model.
      - in make test
    * - Core reset under traffic, and an access in the first cycle after it
      - ``top_reset_traffic``, ``top_ports_reset`` with traffic on every port
@@ -586,7 +595,17 @@ The findings of the design review keep their tests in the review tables.
        ``apb_pready``, ``apb_pslverr`` and the data, and a block-register read
        in cycles 0 and 1. ``top_regs_reset_absent`` does the same for a read
        of an absent node. The APB driver checks the completion cycle of every
-       block-register transfer near a reset.
+       block-register transfer near a reset. ``top_reset_first_access`` drives
+       a test-port header at edge 6 after a core reset, which must be ignored,
+       and a packet at edge 7, which must return, with a block-register write
+       set up at edge 1 that must complete at edge 3 and be taken. After a
+       second reset it holds ``axis_in_tvalid`` high from edge 1, which must
+       see ``axis_in_tready`` low to edge 6 and transfer at edge 7, and writes
+       ``CFG_STAGE0`` of the last node from edge 1, which must complete at
+       edge ``NODE_COUNT`` + 10 and be taken. It then shifts a PACKET word
+       in a core reset and waits in Pause-DR, and the Update-DR at the third
+       ``tck`` edge after the core leaves reset must be ignored and the one at
+       the fourth taken.
      - in make test
    * - TCK reset under traffic, and a TAP access right after it
      - ``top_reset_traffic`` asserts ``trst_n`` under test-port traffic, and
@@ -598,6 +617,9 @@ The findings of the design review keep their tests in the review tables.
        sequences, so that an IR scan right behind them works only if exactly
        the first two edges are held in Test-Logic-Reset, and sends a TAP
        packet at once. ``tap_random`` does the same at the unit.
+       ``top_reset_first_access`` starts an IR scan at the second ``tck``
+       edge after ``trst_n``, which must be ignored with ``tdo_en`` low in
+       every period, and a TAP packet at the third.
      - in make test
    * - Ownership change with return packets of the old owner on the ring
      - ``top_source_routing`` (packets with and without the return flag
@@ -750,9 +772,12 @@ The findings of the design review keep their tests in the review tables.
        every destination mode between them), ``top_tap_drop`` (FIFO full
        while the test port owns the ring), ``top_axis_route``,
        ``top_axis_backpressure`` (a sink that stalls longer than the egress
-       FIFO covers), ``top_axis_throughput``, ``top_ports_lock`` (the
-       ownership lock to each port and to none, and a lock moved away from
-       an owner in mid-packet) and ``noaxis_ports`` (the build without the
+       FIFO covers), ``top_tap_pause`` (TAPSTATUS, BYPASS and IR scans and
+       three TAP packets whose every word passes Pause-DR and Exit2-DR, inside
+       the shift or after it, with ``tdo_en`` checked in every period),
+       ``top_axis_throughput``, ``top_ports_lock`` (the ownership lock to
+       each port and to none, and a lock moved away from an owner in
+       mid-packet) and ``noaxis_ports`` (the build without the
        port, whose AXI4-Stream outputs must stay zero while TAP packets go to
        every destination).
      - in make test
