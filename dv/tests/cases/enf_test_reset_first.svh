@@ -220,13 +220,14 @@ class enf_test_reset_first extends enf_test_tap_host;
   task tap_after_trst();
     enf_packet reply = env.status_packet(DEST_CONTROLLER, 0, 0, 1'b0);
     enf_packet single[$];
+    logic [3:0] code = TAP_IR_PACKET;
     longint unsigned start;
     bit tdo;
     env.begin_case("trst_n: a PACKET IR scan started at edge 2");
     env.tap.set_period(20ns);
     host_trst(4);
     host_steps("101100");
-    for (int unsigned i = 0; i < 4; i++) host_step(i == 3, TAP_IR_PACKET >> i, tdo);
+    for (int unsigned i = 0; i < 4; i++) host_step(i == 3, code[i], tdo);
     host_steps("10");
     env.tap.reset();
     host_idle();
@@ -273,9 +274,12 @@ class enf_test_reset_first extends enf_test_tap_host;
 
   task body();
     test_port_first();
+    whole_state("after the test-port case");
     axis_first();
+    whole_state("after the AXI4-Stream case");
     tap_after_core_reset(3);
     tap_after_core_reset(4);
+    whole_state("after the TAP cases with a core reset");
     tap_after_trst();
     power_first();
     check(host_tdo_en_errors == 0, $sformatf("tap: tdo_en wrong in %0d periods", host_tdo_en_errors
