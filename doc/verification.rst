@@ -637,7 +637,7 @@ The findings of the design review keep their tests in the review tables.
        edge after the setup edge of a ``CFG_COMMIT`` write, or later, must run
        under the committed configuration, and one sampled earlier must meet
        the old one.
-     - in make test, listed as a known failure
+     - in make test
    * - Compare, sticky bits and fail log
      - ``top_scan_compare`` and ``top_scan_example``.
      - in make test

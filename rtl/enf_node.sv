@@ -83,6 +83,8 @@ module enf_node
   enf_cfg_t                                                  cfg_status_config;
   logic                                                      cfg_status_valid;
   logic                                                      cfg_status_error;
+  enf_cfg_t                                                  cfg_header_config;
+  logic                                                      cfg_header_valid;
   logic                  [ CfgStageWords-1:0][WordWidth-1:0] cfg_regs_stage;
   logic                  [PatternIdWidth-1:0]                scan_status_held_pattern;
   logic                                                      scan_status_held_valid;
@@ -228,6 +230,8 @@ module enf_node
       .cfg_status_config(cfg_status_config),
       .cfg_status_valid (cfg_status_valid),
       .cfg_status_error (cfg_status_error),
+      .cfg_header_config(cfg_header_config),
+      .cfg_header_valid (cfg_header_valid),
       .cfg_router_groups(cfg_router_groups)
   );
 
@@ -241,6 +245,8 @@ module enf_node
       .router_scan_enabled     (router_status_enabled),
       .cfg_scan_config         (cfg_status_config),
       .cfg_scan_valid          (cfg_status_valid),
+      .cfg_scan_header_config  (cfg_header_config),
+      .cfg_scan_header_valid   (cfg_header_valid),
       .mbist_scan_busy         (mbist_scan_busy),
       .repair_scan_clear       (action_results_clear),
       .scan_mbist_busy         (scan_mbist_busy),

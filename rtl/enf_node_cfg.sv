@@ -20,9 +20,13 @@ module enf_node_cfg
     output logic                 [CfgStageWords-1:0][WordWidth-1:0] cfg_regs_stage,
 
     // committed configuration
-    output enf_cfg_t                  cfg_status_config,
-    output logic                      cfg_status_valid,
-    output logic                      cfg_status_error,
+    output enf_cfg_t cfg_status_config,
+    output logic     cfg_status_valid,
+    output logic     cfg_status_error,
+
+    // configuration that a header delivered in this cycle meets
+    output enf_cfg_t                  cfg_header_config,
+    output logic                      cfg_header_valid,
     output logic     [GroupCount-1:0] cfg_router_groups
 );
 
@@ -55,7 +59,9 @@ module enf_node_cfg
   logic                                          stage_legal;
 
   logic                                          commit_packet;
+  logic                                          commit_packet_q;
   logic                                          commit_stage;
+  logic                                          header_stage;
   enf_cfg_t                                      commit_config;
   logic                                          commit_legal;
 
@@ -146,12 +152,23 @@ module enf_node_cfg
   // the staged words are checked from their registers, so no write path enters the check
   assign stage_legal = stage_front_legal && stage_capture_legal;
 
-  // commit, a packet trailer wins over a register commit in the same cycle
+  // commit
   assign commit_packet = word_trailer_valid && router_cfg_word.trailer_ok && cfg_packet_q &&
       shadow_seen_q == '1;
-  assign commit_stage = regs_cfg_commit && !commit_packet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_packet_q <= 1'b0;
+    end else begin
+      commit_packet_q <= commit_packet;
+    end
+  end
+
+  // Words reach this block a cycle before the hop register, register writes do not. A trailer
+  // committed in the previous cycle therefore sits in the hop register with the write, and wins.
+  assign commit_stage  = regs_cfg_commit && !commit_packet && !commit_packet_q;
   assign commit_config = commit_packet ? shadow : stage;
-  assign commit_legal = commit_packet ? shadow_legal : stage_legal;
+  assign commit_legal  = commit_packet ? shadow_legal : stage_legal;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,10 +182,18 @@ module enf_node_cfg
     end
   end
 
-  assign cfg_regs_stage    = stage_words_q;
+  assign cfg_regs_stage = stage_words_q;
   assign cfg_status_config = config_q;
-  assign cfg_status_valid  = config_valid_q;
-  assign cfg_status_error  = config_error_q;
-  assign cfg_router_groups = config_q.capture.groups;
+  assign cfg_status_valid = config_valid_q;
+  assign cfg_status_error = config_error_q;
+
+  // A header in this cycle already meets a register commit of this cycle. The select leaves out
+  // the packet commit, which comes with a trailer and never with a header, to keep the delivered
+  // word out of the path into the destination match.
+  assign header_stage = regs_cfg_commit && !commit_packet_q;
+  assign cfg_header_config = header_stage ? stage : config_q;
+  assign cfg_header_valid = header_stage ? stage_legal && stage.slice.mode != SCAN_OFF :
+      config_valid_q;
+  assign cfg_router_groups = cfg_header_config.capture.groups;
 
 endmodule

@@ -11,9 +11,14 @@ module enf_scan_host
     input enf_ring_word_t router_scan_word,
     input logic           router_scan_enabled,
 
-    // configuration in force
+    // configuration in force, of which the slice word is not read, and the one a header in this
+    // cycle meets
+    /* verilator lint_off UNUSEDSIGNAL */
     input enf_cfg_t cfg_scan_config,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic     cfg_scan_valid,
+    input enf_cfg_t cfg_scan_header_config,
+    input logic     cfg_scan_header_valid,
 
     // mbist session and clear of the results
     input  logic mbist_scan_busy,
@@ -101,8 +106,8 @@ module enf_scan_host
       .rst_n                      (rst_n),
       .router_scan_word           (router_scan_word),
       .router_scan_enabled        (router_scan_enabled),
-      .cfg_scan_config            (cfg_scan_config),
-      .cfg_scan_valid             (cfg_scan_valid),
+      .cfg_scan_config            (cfg_scan_header_config),
+      .cfg_scan_valid             (cfg_scan_header_valid),
       .mbist_scan_busy            (mbist_scan_busy),
       .pattern_frame_expected     (pattern_expected),
       .pattern_frame_expected_slot(pattern_expected_slot),

@@ -13,7 +13,9 @@ module enf_node_cfg_checker
     input logic                 [CfgStageWords-1:0][WordWidth-1:0] cfg_regs_stage,
     input enf_cfg_t                                                cfg_status_config,
     input logic                                                    cfg_status_valid,
-    input logic                                                    cfg_status_error
+    input logic                                                    cfg_status_error,
+    input enf_cfg_t                                                cfg_header_config,
+    input logic                                                    cfg_header_valid
 );
 
   // properties sample the reset synchronously, the design resets asynchronously
@@ -35,6 +37,7 @@ module enf_node_cfg_checker
   logic                                                    running_q;
   logic                                                    good_trailer;
   logic                                                    previous_good_trailer_q;
+  logic                                                    earlier_good_trailer_q;
   logic                                                    previous_commit_q;
   enf_cfg_stage_write_t                                    previous_stage_write_q;
   logic                 [CfgStageWords-1:0][WordWidth-1:0] previous_stage_q;
@@ -49,6 +52,7 @@ module enf_node_cfg_checker
     if (!rst_n) begin
       running_q               <= 1'b0;
       previous_good_trailer_q <= 1'b0;
+      earlier_good_trailer_q  <= 1'b0;
       previous_commit_q       <= 1'b0;
       previous_stage_write_q  <= '0;
       previous_stage_q        <= '0;
@@ -58,6 +62,7 @@ module enf_node_cfg_checker
     end else begin
       running_q               <= 1'b1;
       previous_good_trailer_q <= good_trailer;
+      earlier_good_trailer_q  <= previous_good_trailer_q;
       previous_commit_q       <= regs_cfg_commit;
       previous_stage_write_q  <= regs_cfg_stage;
       previous_stage_q        <= cfg_regs_stage;
@@ -75,10 +80,19 @@ module enf_node_cfg_checker
         previous_stage_write_q.data : previous_stage_q[word]));
   end
 
-  // a register commit takes the staged words unless a packet commits with it
+  // a register commit takes the staged words unless a packet commits with it or a cycle before
   a_commit_takes_stage :
-  assert property (running_q && previous_commit_q && !previous_good_trailer_q |->
-      cfg_status_config == enf_cfg_t'(previous_stage_q));
+  assert property (running_q && previous_commit_q && !previous_good_trailer_q &&
+      !earlier_good_trailer_q |-> cfg_status_config == enf_cfg_t'(previous_stage_q));
+
+  // a header meets a register commit of its own cycle
+  a_header_meets_stage :
+  assert property (regs_cfg_commit && !good_trailer && !previous_good_trailer_q |->
+      cfg_header_config == enf_cfg_t'(cfg_regs_stage));
+
+  a_header_meets_config :
+  assert property (!regs_cfg_commit |->
+      cfg_header_config == cfg_status_config && cfg_header_valid == cfg_status_valid);
 
   // the configuration in force changes only at a commit
   a_config_kept :
@@ -108,5 +122,7 @@ bind enf_node_cfg enf_node_cfg_checker u_enf_node_cfg_checker (
     .cfg_regs_stage   (cfg_regs_stage),
     .cfg_status_config(cfg_status_config),
     .cfg_status_valid (cfg_status_valid),
-    .cfg_status_error (cfg_status_error)
+    .cfg_status_error (cfg_status_error),
+    .cfg_header_config(cfg_header_config),
+    .cfg_header_valid (cfg_header_valid)
 );
