@@ -855,7 +855,7 @@ class enf_scan_node;
     if (!in_sequence) begin
       if (window_end >= 0 && latch >= window_start && latch < window_end) begin
         if (window_shift_held) overrun_unsure = 1'b1;
-        else if (position == div - 1) window_shift_held = 1'b1;
+        else if (position == div - 1 && latch + 2 < window_end) window_shift_held = 1'b1;
       end
       return forwarded;
     end
@@ -878,7 +878,9 @@ class enf_scan_node;
     end
     if (position != div - 1) return forwarded;
 
-    if (window_end >= 0 && latch >= window_start && latch < window_end) window_shift_held = 1'b1;
+    // a shift whose pulse would come in cycle X or later is not held
+    if (window_end >= 0 && latch >= window_start && latch + 2 < window_end)
+      window_shift_held = 1'b1;
     if (in_sequence) begin
       if (shift < chain_length) issue_shift(ctx, shift, latch);
       shifts++;

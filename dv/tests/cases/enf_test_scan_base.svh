@@ -691,7 +691,26 @@ virtual class enf_test_scan_base extends enf_test;
     end
 
     drop_enables(node, start);
-    while (enf_chain_pkg::seen[node].size() != 0 && enf_chain_pkg::seen[node][0].cycle <= rise) begin
+
+    // With S of 0 the rise cycle is cycle X, where a shift may pulse already. Its record comes
+    // ahead of the enable record of that cycle, so the two swap and the shift check takes it.
+    if (scan_event.settle == 0) begin
+      for (int i = 0; i + 1 < enf_chain_pkg::seen[node].size(); i++) begin
+        enf_chain_pkg::enf_scan_seen_t first = enf_chain_pkg::seen[node][i];
+        enf_chain_pkg::enf_scan_seen_t second = enf_chain_pkg::seen[node][i+1];
+        if (first.cycle > rise) break;
+        if (first.kind == enf_chain_pkg::SEEN_SHIFT && first.cycle == rise &&
+            second.kind == enf_chain_pkg::SEEN_ENABLE && second.cycle == rise) begin
+          enf_chain_pkg::seen[node][i]   = second;
+          enf_chain_pkg::seen[node][i+1] = first;
+          break;
+        end
+      end
+    end
+
+    while (enf_chain_pkg::seen[node].size() != 0 && (enf_chain_pkg::seen[node][0].cycle < rise ||
+           (enf_chain_pkg::seen[node][0].cycle == rise && !(scan_event.settle == 0 &&
+           enf_chain_pkg::seen[node][0].kind == enf_chain_pkg::SEEN_SHIFT)))) begin
       enf_chain_pkg::enf_scan_seen_t seen = enf_chain_pkg::seen[node].pop_front();
       case (seen.kind)
         enf_chain_pkg::SEEN_ENABLE: begin
