@@ -828,11 +828,13 @@ A tester that leaves at least ``3·S + (n-1)·P`` cycles between a CAPTURE trail
 and the next STREAM header at the ingress never causes an overrun, and no shift
 is held. This is the minimum capture gap in words. A shorter gap is allowed,
 and every result is then exact except in two cases. A pattern that overruns is
-reported invalid. In return mode with R of 1, the words of the shift after a
-held shift carry the held shift's unload bits, and such a word that is in the
-node's hop register from cycle X to cycle L+3 carries an undefined return
-field, because the chain outputs reach the return path only three cycles after
-the last capture pulse. This happens only when S is 0 or 1.
+reported invalid. In return mode with R of 1, the words of shift 1 of a
+pattern that starts after a capture sequence carry the unload bits of shift 0,
+which are the captured response. The chain outputs reach the return path only
+three cycles after the last capture pulse, so such a word that is in the node's
+hop register in cycle L+3 of that sequence or earlier carries zeros in its
+return field, whether shift 0 was held or not. This happens only when S is 0
+or 1.
 
 A CAPTURE that arrives while a pattern awaits further segments ends that
 pattern as invalid and sets ``stream_error``, and the capture still runs.

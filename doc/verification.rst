@@ -647,6 +647,14 @@ The findings of the design review keep their tests in the review tables.
    * - Return mode in a build without compare
      - ``nocompare_scan_return``.
      - in make test
+   * - Return field of shift 1 in a short capture gap
+     - ``top_scan_return_gap`` returns from a tile core with 8 words a shift
+       and S of 0 and then 1. It starts the STREAM after each CAPTURE with
+       gaps that leave shift 0 held or not, with idle cycles before shift 1
+       and with an overrun, and checks that the model returned zeros in
+       exactly as many words of shift 1 as the capture timing gives, beside
+       the comparison of every returned word.
+     - in make test
    * - MBIST options, refusals, power and the example operation
      - ``top_mbist_options`` (backgrounds, address orders, a programmed
        algorithm, MATS+, single- and two-port memories),

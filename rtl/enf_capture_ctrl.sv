@@ -28,6 +28,9 @@ module enf_capture_ctrl
     output logic capture_overrun,
     output logic capture_done,
 
+    // the chain outputs seen by the return path predate a capture pulse
+    output logic capture_return_stale,
+
     // clock gate and scan enable, registered
     output logic scan_en,
     output logic cg_en
@@ -105,6 +108,8 @@ module enf_capture_ctrl
 
   logic                                                     low_next;
   logic                                                     pulse_next;
+  logic                                                     pulses_ahead;
+  logic                                                     pulse_seen_q;
 
   assign accept = frame_word.valid && frame_word.kind == SCAN_WORD_CAPTURE_TRAILER &&
       frame_word.trailer_ok && !frame_word.ignored;
@@ -314,6 +319,20 @@ module enf_capture_ctrl
       cg_en   <= pulse_next || issue;
     end
   end
+
+  // A capture pulse shows on the chain outputs in the next cycle and in the return path one cycle
+  // later, so their unload is stale while pulses are to come and in the cycle after the last.
+  assign pulses_ahead = phase_q inside {SEQ_SETTLE, SEQ_PULSE, SEQ_SPACE} || pending_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_seen_q <= 1'b0;
+    end else begin
+      pulse_seen_q <= phase_q == SEQ_PULSE;
+    end
+  end
+
+  assign capture_return_stale = pulses_ahead || pulse_seen_q;
 
   assign capture_shift_issue = issue;
   assign capture_shift_hold = hold;

@@ -84,6 +84,7 @@ module enf_scan_host
   logic                                                           capture_shift_held;
   logic                                                           capture_overrun;
   logic                                                           capture_done;
+  logic                                                           capture_return_stale;
 
   logic                                                           shift_capture_complete;
   logic                                                           shift_issue_valid;
@@ -175,6 +176,7 @@ module enf_scan_host
       .capture_shift_held    (capture_shift_held),
       .capture_overrun       (capture_overrun),
       .capture_done          (capture_done),
+      .capture_return_stale  (capture_return_stale),
       .scan_en               (scan_en),
       .cg_en                 (cg_en)
   );
@@ -209,26 +211,27 @@ module enf_scan_host
 
   // return serializer
   enf_scan_host_return u_return (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .scan_so            (scan_so),
-      .frame_packet_config(frame_packet_config),
-      .frame_chain_enable (frame_chain_enable),
-      .frame_return_lag   (frame_return_lag),
-      .frame_pass_prefix1 (frame_pass_prefix1),
-      .frame_pass_data    (frame_pass_data),
-      .frame_pass_end     (frame_pass_end),
-      .frame_cursor       (frame_cursor),
-      .frame_cursor_after (frame_cursor_after),
-      .pattern_in_sequence(pattern_in_sequence),
-      .pattern_restart    (pattern_restart),
-      .capture_overrun    (capture_overrun),
-      .pattern_poisoned   (pattern_poisoned),
-      .shift_issue_valid  (shift_issue_valid),
-      .shift_issue_item   (shift_issue_item),
-      .return_mask        (scan_router_return_mask),
-      .return_data        (scan_router_return_data),
-      .return_generation  (return_generation)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .scan_so             (scan_so),
+      .frame_packet_config (frame_packet_config),
+      .frame_chain_enable  (frame_chain_enable),
+      .frame_return_lag    (frame_return_lag),
+      .frame_pass_prefix1  (frame_pass_prefix1),
+      .frame_pass_data     (frame_pass_data),
+      .frame_pass_end      (frame_pass_end),
+      .frame_cursor        (frame_cursor),
+      .frame_cursor_after  (frame_cursor_after),
+      .pattern_in_sequence (pattern_in_sequence),
+      .pattern_restart     (pattern_restart),
+      .capture_overrun     (capture_overrun),
+      .pattern_poisoned    (pattern_poisoned),
+      .capture_return_stale(capture_return_stale),
+      .shift_issue_valid   (shift_issue_valid),
+      .shift_issue_item    (shift_issue_item),
+      .return_mask         (scan_router_return_mask),
+      .return_data         (scan_router_return_data),
+      .return_generation   (return_generation)
   );
 
   // comparator and fail log, left out of a build without compare

@@ -28,6 +28,9 @@ module enf_scan_host_return
     input logic capture_overrun,
     input logic pattern_poisoned,
 
+    // the registered chain outputs do not show every capture pulse yet
+    input logic capture_return_stale,
+
     // the shift whose pulse is in this cycle, only its return fields are read
     input logic           shift_issue_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -146,8 +149,14 @@ module enf_scan_host_return
     logic [ChainCount-1:0] vector;
     logic [SliceMaxWidth-1:0] mask;
     logic [SliceMaxWidth-1:0] bits;
-    mask   = width_mask(frame_packet_config.slice.width);
-    vector = cursor.shift < written_lag_q ? entry[cursor.slot] : unload_q;
+    mask = width_mask(frame_packet_config.slice.width);
+    if (cursor.shift < written_lag_q) begin
+      vector = entry[cursor.slot];
+    end else if (capture_return_stale) begin
+      vector = '0;
+    end else begin
+      vector = unload_q;
+    end
     bits   = SliceMaxWidth'((vector & frame_chain_enable) >> cursor.bit_pos) & mask;
     result = '0;
     if (segment && cursor.phase == PHASE_DATA && cursor.returning) begin

@@ -377,6 +377,7 @@ class enf_scan_node;
   longint last_stream_trailer;
   longint capture_end;
   longint capture_last_pulse;
+  int late_capture_words;
 
   enf_scan_event_t events[$];
   longint event_count;
@@ -387,6 +388,7 @@ class enf_scan_node;
     chain = new();
     event_count = 0;
     next_tag = 1;
+    late_capture_words = 0;
     reset_partition();
   endfunction
 
@@ -509,6 +511,7 @@ class enf_scan_node;
     other.last_stream_trailer = last_stream_trailer;
     other.capture_end = capture_end;
     other.capture_last_pulse = capture_last_pulse;
+    other.late_capture_words = late_capture_words;
     other.events = events;
     other.event_count = event_count;
     return other;
@@ -833,14 +836,21 @@ class enf_scan_node;
     position = data_index % div;
     shift = segment_start + data_index / div;
 
-    // returned data of the shift R earlier in this pattern
+    // returned data of the shift R earlier in this pattern. With R of 1, a word of shift 1 in the
+    // hop register up to three cycles after the last capture pulse returns zeros instead.
     if (mode == SCAN_RETURN && in_sequence && !packet_bad && return_value.exists(
             shift - return_lag()
         )) begin
+      bit captured_late = return_lag() == 1 && shift == 1 && latch <= capture_last_pulse + 3;
+      if (captured_late) late_capture_words++;
       for (int b = 0; b < width; b++) begin
         int j = position * width + b;
         bit bit_value = (j < 64) ? return_value[shift-return_lag()][j] : 1'b0;
         bit bit_known = (j < 64) ? return_known[shift-return_lag()][j] : 1'b1;
+        if (captured_late) begin
+          bit_value = 1'b0;
+          bit_known = 1'b1;
+        end
         forwarded[return_offset+b] = bit_value;
         if (!bit_known) care[return_offset+b] = 1'b0;
       end

@@ -26,6 +26,7 @@ package enf_tb_env_pkg;
   `include "enf_test_scan_compare.svh"
   `include "enf_test_scan_example.svh"
   `include "enf_test_scan_return.svh"
+  `include "enf_test_scan_return_gap.svh"
   `include "enf_test_scan_reconfig.svh"
   `include "enf_test_scan_crc.svh"
   `include "enf_test_scan_lost.svh"

@@ -61,6 +61,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_scan_return scan_return = new(env);
       return scan_return;
     end
+    "top_scan_return_gap": begin
+      enf_test_scan_return_gap scan_return_gap = new(env);
+      return scan_return_gap;
+    end
     "top_scan_reconfig": begin
       enf_test_scan_reconfig scan_reconfig = new(env);
       return scan_reconfig;

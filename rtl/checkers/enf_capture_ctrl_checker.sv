@@ -14,6 +14,7 @@ module enf_capture_ctrl_checker
     input logic                   held_q,
     input logic                   capture_overrun,
     input logic                   capture_shift_issue,
+    input logic                   capture_return_stale,
     input logic                   scan_en,
     input logic                   cg_en
 );
@@ -136,6 +137,13 @@ module enf_capture_ctrl_checker
   a_overrun_held :
   assert property (capture_overrun |-> held_q || hold);
 
+  // the return path takes no chain output from a capture pulse or the cycle after it
+  a_stale_at_capture_pulse :
+  assert property (cg_en && !scan_en |-> capture_return_stale);
+
+  a_stale_after_capture_pulse :
+  assert property (cg_en && !scan_en |=> capture_return_stale);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -152,6 +160,7 @@ bind enf_capture_ctrl enf_capture_ctrl_checker u_enf_capture_ctrl_checker (
     .held_q              (held_q),
     .capture_overrun     (capture_overrun),
     .capture_shift_issue (capture_shift_issue),
+    .capture_return_stale(capture_return_stale),
     .scan_en             (scan_en),
     .cg_en               (cg_en)
 );

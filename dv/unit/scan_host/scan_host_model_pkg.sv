@@ -187,7 +187,7 @@ package scan_host_model_pkg;
     int unsigned offset;
     int unsigned count;
     bit observed;
-    bit undefined;
+    bit zeroed;
     logic [WordWidth-1:0] input_word;
     logic [WordWidth-1:0] output_word;
   } return_check_t;
@@ -280,8 +280,7 @@ package scan_host_model_pkg;
     int unsigned return_fields;
     int unsigned unobserved_returns;
     int unsigned dropped_passes;
-    int unsigned undefined_fields;
-    int unsigned undefined_misses;
+    int unsigned zeroed_fields;
     longint held_pulse_cycle;
     longint held_pulse_late;
     int held_pulse_serial;
@@ -313,8 +312,7 @@ package scan_host_model_pkg;
       unobserved_returns = 0;
       dropped_passes = 0;
       overrun_words = 0;
-      undefined_fields = 0;
-      undefined_misses = 0;
+      zeroed_fields = 0;
       held_pulse_cycle = -100;
       held_pulse_late = -100;
       held_pulse_serial = -1;
@@ -639,17 +637,16 @@ package scan_host_model_pkg;
           continue;
         end
         bits = (unload[key] & count_mask(check.count)) >> check.base;
+        if (check.zeroed) begin
+          bits = '0;
+          zeroed_fields++;
+        end
         expected_word = check.input_word;
         for (int unsigned bit_index = 0; bit_index < check.width; bit_index++) begin
           expected_word[check.offset+bit_index] = bits[bit_index];
         end
         return_fields++;
         if (!check.observed) unobserved_returns++;
-        if (check.undefined) begin
-          undefined_fields++;
-          undefined_misses += check.output_word != expected_word;
-          continue;
-        end
         expect_equal(check.output_word, expected_word, $sformatf(
                      "%s hop %0d return field of unload shift %0d", name, check.hop, check.source));
       end
@@ -821,7 +818,7 @@ package scan_host_model_pkg;
       int unsigned word_in_shift = index % packet.div;
       int unsigned base = word_in_shift * packet.width;
       int unsigned lag = lag_of(packet.div);
-      bit undefined = 1'b0;
+      bit zeroed = 1'b0;
       bit dropped;
 
       dropped = poisoned;
@@ -838,11 +835,11 @@ package scan_host_model_pkg;
 
       // return field
       if (segment_return && !dropped && shift >= lag && shift - lag < packet.chain_length) begin
-        // a word right after the window can miss the unload of the shift held through it
-        undefined = held_pulse_serial == serial && held_pulse_shift == shift - lag &&
+        // a word right after the window returns zeros until the captured response arrives
+        zeroed = held_pulse_serial == serial && held_pulse_shift == shift - lag &&
             hop >= held_pulse_cycle && hop <= held_pulse_late;
         return_checks.push_back('{hop, serial, shift - lag, base, packet.width, packet.ret_offset,
-                                packet.chain_count, observed && current[27], undefined, word,
+                                packet.chain_count, observed && current[27], zeroed, word,
                                 output_word});
       end else if (!(overrun_words != 0 && segment_return)) begin
         // the word that overruns and the one after it carry undefined return fields

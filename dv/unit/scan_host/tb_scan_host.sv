@@ -1246,8 +1246,8 @@ module tb_scan_host;
       $display("%s: pulse delays %p, held delays %p, %0d unobserved returns, %0d dropped passes",
                models[node].name, models[node].pulse_delay, models[node].held_delay,
                models[node].unobserved_returns, models[node].dropped_passes);
-      $display("%s: %0d undefined return fields after a held pulse, %0d of them wrong",
-               models[node].name, models[node].undefined_fields, models[node].undefined_misses);
+      $display("%s: %0d return fields of zeros after a held pulse", models[node].name,
+               models[node].zeroed_fields);
     end
 
     if (models[0].shift_pulses < 500 || models[0].capture_sequences < 50 ||
@@ -1255,7 +1255,7 @@ module tb_scan_host;
         models[0].page_words < 500 || models[0].commits < 30 || models[0].failures < 5 ||
         log_overflows < 1 || held_without_overrun < 1 || models[0].held_pulses < 10 ||
         models[0].unobserved_returns < 100 || models[0].dropped_passes < 10 ||
-        models[0].undefined_fields < 1) begin
+        models[0].zeroed_fields < 1) begin
       fail("scenario counts below their minimum");
     end
     if (errors == 0) begin
