@@ -846,7 +846,7 @@ The findings of the design review keep their tests in the review tables.
        edge after the setup edge of a ``CFG_COMMIT`` write, or later, must run
        under the committed configuration, and one sampled earlier must meet
        the old one.
-     - in make test, listed as a known failure
+     - in make test
    * - Compare, sticky bits and fail log
      - ``top_scan_compare`` and ``top_scan_example``.
      - in make test
@@ -855,6 +855,14 @@ The findings of the design review keep their tests in the review tables.
      - in make test
    * - Return mode in a build without compare
      - ``nocompare_scan_return``.
+     - in make test
+   * - Return field of shift 1 in a short capture gap
+     - ``top_scan_return_gap`` returns from a tile core with 8 words a shift
+       and S of 0 and then 1. It starts the STREAM after each CAPTURE with
+       gaps that leave shift 0 held or not, with idle cycles before shift 1
+       and with an overrun, and checks that the model returned zeros in
+       exactly as many words of shift 1 as the capture timing gives, beside
+       the comparison of every returned word.
      - in make test
    * - MBIST options, refusals, power and the example operation
      - ``top_mbist_options`` (backgrounds, address orders, a programmed

@@ -11,9 +11,14 @@ module enf_scan_host
     input enf_ring_word_t router_scan_word,
     input logic           router_scan_enabled,
 
-    // configuration in force
+    // configuration in force, of which the slice word is not read, and the one a header in this
+    // cycle meets
+    /* verilator lint_off UNUSEDSIGNAL */
     input enf_cfg_t cfg_scan_config,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic     cfg_scan_valid,
+    input enf_cfg_t cfg_scan_header_config,
+    input logic     cfg_scan_header_valid,
 
     // mbist session and clear of the results
     input  logic mbist_scan_busy,
@@ -79,6 +84,7 @@ module enf_scan_host
   logic                                                           capture_shift_held;
   logic                                                           capture_overrun;
   logic                                                           capture_done;
+  logic                                                           capture_return_stale;
 
   logic                                                           shift_capture_complete;
   logic                                                           shift_issue_valid;
@@ -101,8 +107,8 @@ module enf_scan_host
       .rst_n                      (rst_n),
       .router_scan_word           (router_scan_word),
       .router_scan_enabled        (router_scan_enabled),
-      .cfg_scan_config            (cfg_scan_config),
-      .cfg_scan_valid             (cfg_scan_valid),
+      .cfg_scan_config            (cfg_scan_header_config),
+      .cfg_scan_valid             (cfg_scan_header_valid),
       .mbist_scan_busy            (mbist_scan_busy),
       .pattern_frame_expected     (pattern_expected),
       .pattern_frame_expected_slot(pattern_expected_slot),
@@ -170,6 +176,7 @@ module enf_scan_host
       .capture_shift_held    (capture_shift_held),
       .capture_overrun       (capture_overrun),
       .capture_done          (capture_done),
+      .capture_return_stale  (capture_return_stale),
       .scan_en               (scan_en),
       .cg_en                 (cg_en)
   );
@@ -204,26 +211,27 @@ module enf_scan_host
 
   // return serializer
   enf_scan_host_return u_return (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .scan_so            (scan_so),
-      .frame_packet_config(frame_packet_config),
-      .frame_chain_enable (frame_chain_enable),
-      .frame_return_lag   (frame_return_lag),
-      .frame_pass_prefix1 (frame_pass_prefix1),
-      .frame_pass_data    (frame_pass_data),
-      .frame_pass_end     (frame_pass_end),
-      .frame_cursor       (frame_cursor),
-      .frame_cursor_after (frame_cursor_after),
-      .pattern_in_sequence(pattern_in_sequence),
-      .pattern_restart    (pattern_restart),
-      .capture_overrun    (capture_overrun),
-      .pattern_poisoned   (pattern_poisoned),
-      .shift_issue_valid  (shift_issue_valid),
-      .shift_issue_item   (shift_issue_item),
-      .return_mask        (scan_router_return_mask),
-      .return_data        (scan_router_return_data),
-      .return_generation  (return_generation)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .scan_so             (scan_so),
+      .frame_packet_config (frame_packet_config),
+      .frame_chain_enable  (frame_chain_enable),
+      .frame_return_lag    (frame_return_lag),
+      .frame_pass_prefix1  (frame_pass_prefix1),
+      .frame_pass_data     (frame_pass_data),
+      .frame_pass_end      (frame_pass_end),
+      .frame_cursor        (frame_cursor),
+      .frame_cursor_after  (frame_cursor_after),
+      .pattern_in_sequence (pattern_in_sequence),
+      .pattern_restart     (pattern_restart),
+      .capture_overrun     (capture_overrun),
+      .pattern_poisoned    (pattern_poisoned),
+      .capture_return_stale(capture_return_stale),
+      .shift_issue_valid   (shift_issue_valid),
+      .shift_issue_item    (shift_issue_item),
+      .return_mask         (scan_router_return_mask),
+      .return_data         (scan_router_return_data),
+      .return_generation   (return_generation)
   );
 
   // comparator and fail log, left out of a build without compare
