@@ -26,12 +26,17 @@ module enf_bira_checker
     longint unsigned        done_cycle;
   } test_t;
 
-  logic            reset_seen;
-  longint unsigned cycle;
-  bit              tracking;
-  test_t           current;
-  test_t           flight       [$];
-  logic            done_tracked;
+  logic                             reset_seen;
+  longint unsigned                  cycle;
+  bit                               tracking;
+  test_t                            current;
+  test_t                            flight          [$];
+  logic                             done_tracked;
+  logic            [MemIdWidth-1:0] tested_memory_q;
+  // only the row slots are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  enf_repair_reg_t                  tested_applied;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   enf_first_reset_monitor u_first_reset_monitor (
       .clk       (clk),
@@ -243,6 +248,31 @@ module enf_bira_checker
 
   a_no_start_with_done :
   assert property (!(mbist_bira_start.valid && mbist_bira_done.valid));
+
+  // memory under test, for the fails on repaired lines
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tested_memory_q <= '0;
+    end else if (mbist_bira_start.valid) begin
+      tested_memory_q <= mbist_bira_start.memory;
+    end
+  end
+
+  assign tested_applied = repair_bira_applied[tested_memory_q];
+
+  c_repairable :
+  cover property (bira_store_result.valid && bira_store_result.failed && bira_store_result.repairable);
+
+  c_unrepairable :
+  cover property (bira_store_result.valid && bira_store_result.failed && !bira_store_result.repairable);
+
+  c_abort :
+  cover property (mbist_bira_abort);
+
+  c_fail_on_repaired_row :
+  cover property (mbist_bira_fail.valid && !mbist_bira_start.valid &&
+    ((tested_applied.row0_enable && tested_applied.row0 == mbist_bira_fail.row) ||
+       (tested_applied.row1_enable && tested_applied.row1 == mbist_bira_fail.row)));
 
   /* verilator lint_on SYNCASYNCNET */
 

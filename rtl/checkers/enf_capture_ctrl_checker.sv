@@ -136,6 +136,12 @@ module enf_capture_ctrl_checker
   a_overrun_held :
   assert property (capture_overrun |-> held_q || hold);
 
+  c_overrun :
+  cover property (capture_overrun);
+
+  c_several_pulses :
+  cover property (accept && cfg_capture_settings.pulse_count > 3'd1);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

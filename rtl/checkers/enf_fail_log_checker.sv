@@ -47,6 +47,9 @@ module enf_fail_log_checker
   a_queue_never_full :
   assert property (push_valid |-> push_ready);
 
+  c_log_full :
+  cover property (32'(visible_q) == ScanLogDepth);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

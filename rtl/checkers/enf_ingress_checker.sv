@@ -300,6 +300,15 @@ module enf_ingress_checker
   assert property (@(posedge clk) disable iff (!checking)
       ingress_fuse_command_valid |=> !ingress_fuse_command_valid);
 
+  c_tap_axis_same_cycle :
+  cover property (@(posedge clk) disable iff (!checking)
+      tap_ingress_valid && axis_ingress_valid && owner_current == OWNER_NONE);
+
+  c_lock_to_port :
+  cover property (@(posedge clk) disable iff (!checking)
+      regs_ingress_lock_valid && regs_ingress_lock_owner != OWNER_NONE &&
+      owner_current == regs_ingress_lock_owner);
+
 endmodule
 
 bind enf_ingress enf_ingress_checker #(

@@ -33,6 +33,7 @@ module enf_ingress_errors_checker
   logic                                      previous_clear_q;
   logic [CounterCount-1:0][CounterWidth-1:0] counters;
   logic [CounterCount-1:0][CounterWidth-1:0] previous_counters_q;
+  logic                                      counted;
 
   assign counters = {
     ingress_regs_errors.header_errors,
@@ -68,6 +69,24 @@ module enf_ingress_errors_checker
     a_after_clear :
     assert property (running_q && previous_clear_q |-> counters[index] <= CounterWidth'(1));
   end
+
+  // counter indices as packed above, framing errors at 0
+  assign counted = running_q && !previous_clear_q ? counters != previous_counters_q : 1'b0;
+
+  c_header_error :
+  cover property (counted && counters[4] != previous_counters_q[4]);
+
+  c_crc_error :
+  cover property (counted && counters[3] != previous_counters_q[3]);
+
+  c_truncation :
+  cover property (counted && counters[2] != previous_counters_q[2]);
+
+  c_ownership_error :
+  cover property (counted && counters[1] != previous_counters_q[1]);
+
+  c_framing_error :
+  cover property (counted && counters[0] != previous_counters_q[0]);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -38,6 +38,8 @@ module enf_mbist_checker
     end
   end
 
+  logic two_port_both;
+
   default clocking @(posedge clk);
   endclocking
 
@@ -87,6 +89,22 @@ module enf_mbist_checker
     a_done_on_busy_lane :
     assert property (mbist_bira_done[lane].valid |-> lane_active[lane]);
   end
+
+  always_comb begin
+    two_port_both = 1'b0;
+    for (int unsigned memory = 0; memory < MemPerNode; memory++) begin
+      two_port_both = two_port_both || (mem_req[memory].rd_en && mem_req[memory].wr_en);
+    end
+  end
+
+  c_four_lanes :
+  cover property (sched_node_grant == 3'(LaneCount));
+
+  c_two_port_read_write :
+  cover property (two_port_both);
+
+  c_stop_in_session :
+  cover property (session_busy && !router_mbist_enabled);
 
   /* verilator lint_on SYNCASYNCNET */
 

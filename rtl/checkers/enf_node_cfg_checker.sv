@@ -4,7 +4,7 @@ module enf_node_cfg_checker
 (
     input logic                                                    clk,
     input logic                                                    rst_n,
-    // only the framing fields are read
+    // only the framing fields and the opcode are read
     /* verilator lint_off UNUSEDSIGNAL */
     input enf_ring_word_t                                          router_cfg_word,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -41,6 +41,12 @@ module enf_node_cfg_checker
   enf_cfg_t                                                previous_config_q;
   logic                                                    previous_valid_q;
   logic                                                    previous_error_q;
+  // only the opcode is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  enf_header_t                                             word_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                    cfg_open_q;
+  logic                                                    previous_cfg_trailer_q;
 
   assign good_trailer = router_cfg_word.valid && router_cfg_word.kind == KIND_TRAILER &&
       router_cfg_word.trailer_ok;
@@ -64,6 +70,23 @@ module enf_node_cfg_checker
       previous_config_q       <= cfg_status_config;
       previous_valid_q        <= cfg_status_valid;
       previous_error_q        <= cfg_status_error;
+    end
+  end
+
+  // cfg packets at this node
+  assign word_header = enf_header_t'(router_cfg_word.data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_open_q             <= 1'b0;
+      previous_cfg_trailer_q <= 1'b0;
+    end else begin
+      if (router_cfg_word.valid && router_cfg_word.kind == KIND_HEADER) begin
+        cfg_open_q <= word_header.opcode == OP_CFG;
+      end else if (router_cfg_word.valid && router_cfg_word.kind == KIND_TRAILER) begin
+        cfg_open_q <= 1'b0;
+      end
+      previous_cfg_trailer_q <= good_trailer && cfg_open_q;
     end
   end
 
@@ -94,6 +117,13 @@ module enf_node_cfg_checker
 
   c_commit :
   cover property (running_q && previous_commit_q && !previous_good_trailer_q);
+
+  c_stream_after_cfg :
+  cover property (previous_cfg_trailer_q && router_cfg_word.valid &&
+      router_cfg_word.kind == KIND_HEADER && word_header.opcode == OP_STREAM);
+
+  c_config_refused :
+  cover property (running_q && cfg_status_error && !previous_error_q);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -85,6 +85,16 @@ module enf_node_regs_checker
   assert property (!router_regs_partition_on |-> !regs_cfg_stage.valid && !regs_cfg_commit &&
       !regs_action_req.valid && !regs_store_remove.valid);
 
+  c_partition_register_off :
+  cover property (register_access && partition_register && !router_regs_partition_on);
+
+  c_always_on_write_off :
+  cover property (register_access && always_on_register && stop_regs_access.op != CTRL_RING_READ &&
+      !router_regs_partition_on);
+
+  c_staged_commit :
+  cover property (regs_cfg_commit);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -65,6 +65,12 @@ module enf_repair_dist_burn_checker
       index_q == '0 && burn_fuse_program_bit == DoneBit &&
       verified_q == {1'b0, length_q} + 1'b1);
 
+  c_done_bit_pulse :
+  cover property (burn_fuse_program_valid && done_phase_q);
+
+  c_mismatch :
+  cover property (mismatch);
+
 endmodule
 
 bind enf_repair_dist_burn enf_repair_dist_burn_checker u_enf_repair_dist_burn_checker (

@@ -7,7 +7,13 @@ module enf_repair_dist_load_checker
     input logic                     load_fuse_read_valid,
     input logic [FuseAddrWidth-1:0] load_fuse_read_addr,
     input logic                     fuse_load_read_ready,
-    input logic                     fuse_load_data_valid
+    input logic                     fuse_load_data_valid,
+    input logic                     header_arrived,
+    input logic                     header_zero,
+    input logic                     header_partial,
+    input logic                     header_bad,
+    input logic                     header_done,
+    input logic                     finish
 );
 
   // properties sample the reset synchronously, the design resets asynchronously
@@ -59,6 +65,18 @@ module enf_repair_dist_load_checker
   c_back_to_back :
   cover property (read_fire && fuse_load_data_valid);
 
+  c_block_without_done :
+  cover property (header_arrived && !header_zero && !header_bad && !header_partial && !header_done);
+
+  c_cut_header :
+  cover property (header_arrived && header_partial);
+
+  c_bad_header :
+  cover property (header_arrived && header_bad);
+
+  c_load_finish :
+  cover property (finish);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -69,5 +87,11 @@ bind enf_repair_dist_load enf_repair_dist_load_checker u_enf_repair_dist_load_ch
     .load_fuse_read_valid(load_fuse_read_valid),
     .load_fuse_read_addr (load_fuse_read_addr),
     .fuse_load_read_ready(fuse_load_read_ready),
-    .fuse_load_data_valid(fuse_load_data_valid)
+    .fuse_load_data_valid(fuse_load_data_valid),
+    .header_arrived      (header_arrived),
+    .header_zero         (header_zero),
+    .header_partial      (header_partial),
+    .header_bad          (header_bad),
+    .header_done         (header.done),
+    .finish              (finish)
 );

@@ -69,6 +69,18 @@ module enf_repair_regs_checker
     end
   end
 
+  c_fused_merge :
+  cover property (regs_repair_merge.valid && regs_repair_merge.fused);
+
+  c_unrepairable_set :
+  cover property ((repair_unrepairable & ~$past(repair_unrepairable)) != '0);
+
+  c_soft_repair :
+  cover property (action_repair_soft);
+
+  c_fused_clear :
+  cover property (regs_repair_clear_fused);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

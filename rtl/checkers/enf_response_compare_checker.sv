@@ -54,6 +54,12 @@ module enf_response_compare_checker
   a_pending_cleared :
   assert property (pattern_verdict.valid |=> pending_q == '0);
 
+  c_sticky_set :
+  cover property (sticky_q != '0 && $past(sticky_q) == '0);
+
+  c_fail_discarded :
+  cover property (pattern_verdict.valid && !pattern_verdict.good && pending_q != '0);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -80,6 +80,12 @@ module enf_result_store_checker
     ));
   end
 
+  c_store_remove :
+  cover property (regs_store_remove.valid);
+
+  c_store_clear :
+  cover property (action_store_clear);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

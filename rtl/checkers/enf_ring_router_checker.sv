@@ -43,7 +43,8 @@ module enf_ring_router_checker
 
   logic                             in_open_q;
   logic                             out_open_q;
-  enf_header_t                      in_header;
+  enf_header_t                      in_header_fields;
+  logic                             in_header;
   // only the opcode and destination fields are read
   /* verilator lint_off UNUSEDSIGNAL */
   enf_header_t                      packet_header_q;
@@ -56,9 +57,10 @@ module enf_ring_router_checker
 
   logic                             bypassed;
   logic                             header_available_q;
+  logic           [            2:0] power_on_cycles_q;
 
-  assign in_header = enf_header_t'(ring_in_word.data);
-  assign bypassed  = !(power_on_sync && enable_q);
+  assign in_header_fields = enf_header_t'(ring_in_word.data);
+  assign bypassed = !(power_on_sync && enable_q);
 
   // reference framing of the input
   always_ff @(posedge clk or negedge rst_n) begin
@@ -70,7 +72,7 @@ module enf_ring_router_checker
       unique case (ring_in_word.kind)
         KIND_HEADER: begin
           in_open_q       <= 1'b1;
-          packet_header_q <= in_header;
+          packet_header_q <= in_header_fields;
           payload_index_q <= '0;
         end
         KIND_PAYLOAD: payload_index_q <= payload_index_q + 1'b1;
@@ -203,6 +205,53 @@ module enf_ring_router_checker
   assert property (router_partition_word.valid |->
       router_partition_word[RingWordWidth-2:0] == ring_in_word[RingWordWidth-2:0] &&
       ring_in_word.valid);
+
+  // cycles since the partition power came on, saturating
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_on_cycles_q <= '1;
+    end else if (!power_on_sync) begin
+      power_on_cycles_q <= '0;
+    end else if (power_on_cycles_q != '1) begin
+      power_on_cycles_q <= power_on_cycles_q + 1'b1;
+    end
+  end
+
+  assign in_header = ring_in_word.valid && ring_in_word.kind == KIND_HEADER;
+
+  c_unicast_delivered :
+  cover property (router_partition_word.valid && router_partition_word.kind == KIND_HEADER &&
+      in_header_fields.dest_mode == DEST_UNICAST);
+
+  c_group_delivered :
+  cover property (router_partition_word.valid && router_partition_word.kind == KIND_HEADER &&
+      in_header_fields.dest_mode == DEST_GROUP);
+
+  c_broadcast_delivered :
+  cover property (router_partition_word.valid && router_partition_word.kind == KIND_HEADER &&
+      in_header_fields.dest_mode == DEST_BROADCAST);
+
+  c_header_at_last_node :
+  cover property (in_header && node_id_i == '1);
+
+  c_power_off_in_packet :
+  cover property (in_open_q && ring_in_word.valid && $fell(power_on_sync));
+
+  c_header_powered_off :
+  cover property (in_header && !power_on_sync);
+
+  c_header_disabled :
+  cover property (in_header && power_on_sync && !enable_q);
+
+  // the partition reset releases within five edges of the synchronized power
+  c_header_at_power_on :
+  cover property (in_header && power_on_sync && power_on_cycles_q < 3'd5);
+
+  c_return_field :
+  cover property (in_stream && scan_router_return_mask != '0);
+
+  c_owned_status_word :
+  cover property (in_owned);
 
   /* verilator lint_on SYNCASYNCNET */
 

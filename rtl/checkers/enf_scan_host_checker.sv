@@ -2,19 +2,22 @@ module enf_scan_host_checker
   import enf_pkg::*;
   import enf_scan_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
+    input logic                                   clk,
+    input logic                                   rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    input enf_cfg_t                          frame_packet_config,
-    input enf_scan_word_t                    frame_word,
+    input enf_cfg_t                               frame_packet_config,
+    input enf_scan_word_t                         frame_word,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                              frame_pass_prefix0,
-    input logic                              frame_pass_prefix1,
-    input logic                              pattern_segment,
-    input logic                              pattern_poisoned,
-    input enf_scan_verdict_t                 pattern_verdict,
-    input logic              [WordWidth-1:0] scan_router_return_mask,
-    input logic              [WordWidth-1:0] scan_router_return_data
+    input logic                                   frame_pass_prefix0,
+    input logic                                   frame_pass_prefix1,
+    input logic                                   pattern_segment,
+    input logic                                   pattern_poisoned,
+    input enf_scan_verdict_t                      pattern_verdict,
+    input logic              [     WordWidth-1:0] scan_router_return_mask,
+    input logic              [     WordWidth-1:0] scan_router_return_data,
+    input logic                                   pattern_in_sequence,
+    input logic              [ListCountWidth-1:0] pattern_unobserved_count,
+    input logic                                   results_pending
 );
 
   // properties sample the reset synchronously, the design resets asynchronously
@@ -95,20 +98,42 @@ module enf_scan_host_checker
   a_bad_trailer_fails :
   assert property (bad_trailer_q |-> pattern_verdict.valid && !pattern_verdict.good);
 
+  c_bad_trailer :
+  cover property (bad_trailer_q);
+
+  c_width8_div8 :
+  cover property (word_data && frame_word.cursor.last && frame_packet_config.slice.width == 8 &&
+      frame_packet_config.chain.div == 8);
+
+  c_shift_of_several_words :
+  cover property (word_data && frame_word.cursor.last && words_q != '0);
+
+  c_segment_out_of_sequence :
+  cover property (frame_pass_prefix1 && !pattern_in_sequence);
+
+  c_unobserved :
+  cover property (pattern_unobserved_count != '0 && $past(pattern_unobserved_count) == '0);
+
+  c_results_pending :
+  cover property (results_pending);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
 bind enf_scan_host enf_scan_host_checker u_enf_scan_host_checker (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .frame_packet_config    (frame_packet_config),
-    .frame_word             (frame_word),
-    .frame_pass_prefix0     (frame_pass_prefix0),
-    .frame_pass_prefix1     (frame_pass_prefix1),
-    .pattern_segment        (pattern_segment),
-    .pattern_poisoned       (pattern_poisoned),
-    .pattern_verdict        (pattern_verdict),
-    .scan_router_return_mask(scan_router_return_mask),
-    .scan_router_return_data(scan_router_return_data)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .frame_packet_config     (frame_packet_config),
+    .frame_word              (frame_word),
+    .frame_pass_prefix0      (frame_pass_prefix0),
+    .frame_pass_prefix1      (frame_pass_prefix1),
+    .pattern_segment         (pattern_segment),
+    .pattern_poisoned        (pattern_poisoned),
+    .pattern_verdict         (pattern_verdict),
+    .scan_router_return_mask (scan_router_return_mask),
+    .scan_router_return_data (scan_router_return_data),
+    .pattern_in_sequence     (pattern_in_sequence),
+    .pattern_unobserved_count(pattern_unobserved_count),
+    .results_pending         (flags_d.results_pending)
 );

@@ -21,6 +21,7 @@ module enf_tap_bridge_checker
 
   logic tck_reset_seen;
   logic core_reset_seen;
+  logic core_reset_only_q;
 
   // properties sample the reset synchronously, the design resets asynchronously
   /* verilator lint_off SYNCASYNCNET */
@@ -95,6 +96,21 @@ module enf_tap_bridge_checker
   c_word_waits :
   cover property (@(posedge clk) disable iff (!rst_n || !core_reset_seen)
     tap_ingress_word.valid && !ingress_tap_ready);
+
+  // a core reset seen at tck while the tap stays out of reset
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      core_reset_only_q <= 1'b0;
+    end else if (!write_rst_n) begin
+      core_reset_only_q <= 1'b1;
+    end else if (data_fifo_push && fifo_data_ready) begin
+      core_reset_only_q <= 1'b0;
+    end
+  end
+
+  c_word_after_core_reset :
+  cover property (@(posedge tck) disable iff (!tck_rst_n || !tck_reset_seen)
+    data_fifo_push && fifo_data_ready && write_rst_n && core_reset_only_q);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -20,6 +20,8 @@ module enf_tap_ctrl_checker
       .reset_seen(reset_seen)
   );
 
+  logic [4:0] reset_cycles_q;
+
   default clocking @(posedge tck);
   endclocking
 
@@ -76,6 +78,19 @@ module enf_tap_ctrl_checker
 
   c_update_ir :
   cover property (state_q == TAP_UPDATE_IR);
+
+  // tck edges since the tck reset, saturating
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      reset_cycles_q <= '0;
+    end else if (reset_cycles_q != '1) begin
+      reset_cycles_q <= reset_cycles_q + 1'b1;
+    end
+  end
+
+  // an instruction scan from test-logic-reset takes at least eight edges
+  c_scan_after_trst :
+  cover property (state_q == TAP_UPDATE_IR && reset_cycles_q < 5'd16);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -23,7 +23,14 @@ module enf_top_checker
     input logic                             axis_ingress_credit,
     input logic                             ingress_credit_spend,
     input logic                             ingress_credit_spend_q,
-    input logic           [CreditWidth-1:0] ingress_credit_count_q
+    input logic           [CreditWidth-1:0] ingress_credit_count_q,
+    input logic                             ingress_rst_n,
+    input logic                             tp_in_valid,
+    input logic                             axis_in_tvalid,
+    input logic                             axis_in_tready,
+    input logic                             apb_psel,
+    input logic                             apb_penable,
+    input logic                             apb_pready
 );
 
   // properties sample the reset synchronously, the design resets asynchronously
@@ -293,6 +300,26 @@ module enf_top_checker
   cover property (@(posedge clk) disable iff (checks_off)
     ring_settled && ring_tail_word.valid && !tail_expected.returned);
 
+  // first edges at which the ingress and the register block sample after a core reset
+  c_tp_word_first_cycle :
+  cover property (@(posedge clk) disable iff (checks_off) $rose(ingress_rst_n) && tp_in_valid);
+
+  c_axis_transfer_first_cycle :
+  cover property (@(posedge clk) disable iff (checks_off) $rose(
+      ingress_rst_n
+  ) && axis_in_tvalid && axis_in_tready);
+
+  c_apb_first_cycle :
+  cover property (@(posedge clk) disable iff (checks_off)
+    settle_count_q == '0 && apb_psel && apb_penable && apb_pready);
+
+  c_return_of_old_owner :
+  cover property (@(posedge clk) disable iff (checks_off)
+    ring_settled && ring_tail_word.valid && tail_expected.returned &&
+    ingress_regs_owner != OWNER_NONE && ingress_regs_owner != owner_of_source(
+      ring_tail_word.source
+  ));
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -319,5 +346,12 @@ bind enf_top enf_top_checker #(
     .axis_ingress_credit    (axis_ingress_credit),
     .ingress_credit_spend   (u_ingress.frame_owner_spend),
     .ingress_credit_spend_q (u_ingress.u_owner.credit_spend_q),
-    .ingress_credit_count_q (u_ingress.u_owner.credit_count_q)
+    .ingress_credit_count_q (u_ingress.u_owner.credit_count_q),
+    .ingress_rst_n          (ingress_rst_n),
+    .tp_in_valid            (tp_in_valid),
+    .axis_in_tvalid         (axis_in_tvalid),
+    .axis_in_tready         (axis_in_tready),
+    .apb_psel               (apb_psel),
+    .apb_penable            (apb_penable),
+    .apb_pready             (apb_pready)
 );
