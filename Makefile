@@ -41,8 +41,13 @@ PARAMS_noaxis := NODE_COUNT=8 ENABLE_AXIS=0
 PARAMS_small := NODE_COUNT=8
 
 SIM_DIR := $(BUILD)/sim
+
+# coverage images, built by make coverage in their own folder. line coverage carries the branch
+# points (if, else, case), and user coverage the cover properties of the checkers.
+COVERAGE ?= 0
+COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 SIM_FLAGS := --cc --exe --main --timing --assert --verilate-jobs $(VERILATOR_JOBS) -Wno-fatal \
-	--x-assign unique --x-initial unique -O2 --timescale 1ns/1ps -LDFLAGS -lz
+	--x-assign unique --x-initial unique -O2 --timescale 1ns/1ps -LDFLAGS -lz $(COVERAGE_FLAGS)
 
 # every generated file loads the precompiled header of the whole model (140 MB for a top image)
 # before it compiles anything, which took more than half of the c++ time of a top image over its
@@ -72,7 +77,7 @@ VENV := $(BUILD)/venv
 KYUPY_VERSION := 0.0.5
 KYUPY_STAMP := $(VENV)/kyupy-$(KYUPY_VERSION)
 
-.PHONY: lint elab test targets images cores mutants synth clean
+.PHONY: lint elab test coverage targets images cores mutants synth clean
 
 # lint
 # each build is linted by both tools as separate jobs. verilator flattens the design for its last
@@ -263,10 +268,21 @@ $(SIM_DIR)/unit_%/sim: $(RUNTIME_STAMP) $(DESIGN_DEPS) $(DV_SHARED) $$(wildcard 
 # each pair of node parameters through the wrapper module that verilator writes for it, with the
 # node's checkers inside.
 NODE_LIB_FLAGS := --cc --assert --verilate-jobs $(VERILATOR_JOBS) -Wno-fatal \
-	--x-assign unique --x-initial unique -O2 --timescale 1ns/1ps
+	--x-assign unique --x-initial unique -O2 --timescale 1ns/1ps $(COVERAGE_FLAGS)
 TOP_DESIGN_FILES := $(filter-out rtl/enf_node.sv,$(DESIGN_FILES))
 node_param = $(or $(patsubst $(1)=%,%,$(filter $(1)=%,$(PARAMS_$(2)))),1)
 node_lib = $(SIM_DIR)/node_c$(call node_param,ENABLE_COMPARE,$(1))_b$(call node_param,ENABLE_BIRA,$(1))
+
+# the glue that verilator 5.052 writes for the library deletes the node model in its final call,
+# before the testbench writes the coverage counters that the model holds, so coverage builds drop
+# that delete and leave the model to the end of the process.
+define keep_node_model
+	@if [ "$$(grep -c '^        delete handlep__V;$$' $(1))" != 1 ]; then \
+	  echo "build $(notdir $(@D)) FAILED, no single model delete in $(1) to remove"; exit 1; fi
+	@sed -i '/_protectlib_final(/,/^    }$$/ { /^        delete handlep__V;$$/d }' $(1)
+	@if grep -q 'delete handlep__V' $(1); then \
+	  echo "build $(notdir $(@D)) FAILED, the model delete is still in $(1)"; exit 1; fi
+endef
 
 # kept, because make would remove it as an intermediate of the top image
 .PRECIOUS: $(SIM_DIR)/node_%/libenf_node.a
@@ -290,6 +306,7 @@ $(SIM_DIR)/node_%/libenf_node.a: $(DESIGN_DEPS)
 	  -e 's/-module "enf_node_$*"/-module "enf_node"/' \
 	  -e "s/^endmodule/    initial begin\n        if (ENABLE_COMPARE != $$compare || ENABLE_BIRA != $$bira) begin\n            \$$fatal(1, \"enf_node library built with other parameters\");\n        end\n    end\nendmodule/" \
 	  $(@D)/enf_node_$*.sv > $(@D)/enf_node_wrapper.sv
+	$(if $(COVERAGE_FLAGS),$(call keep_node_model,$(@D)/enf_node_$*.cpp))
 	@grep -q 'parameter bit ENABLE_BIRA' $(@D)/enf_node_wrapper.sv && \
 	  grep -q 'library built with other parameters' $(@D)/enf_node_wrapper.sv && \
 	  grep -q '^verilator_lib -module "enf_node"$$' $(@D)/enf_node_wrapper.sv || { \
@@ -344,7 +361,7 @@ other-tests: $(OTHER_IMAGES:%=$(SIM_DIR)/%/sim) .WAIT $(call test_results,$(OTHE
 
 $(TEST_RESULTS)/%.tsv:
 	@$(PYTHON) dv/run_suite.py $(TEST_FLAGS) --timeout $(TEST_TIMEOUT) --plusargs +core_patterns=$(CORE_DIR) \
-	  --job --only $* --results $@
+	  $(if $(COVERAGE_FLAGS),--plusargs +verilator+coverage+file+$(COVERAGE_DATA)/$*.dat) --job --only $* --results $@
 
 # without a job server from the calling make, the tests and builds run as TEST_JOBS jobs
 test:
@@ -357,6 +374,26 @@ test:
 	  sed -E 's/ header=[0-9a-f]+//' | sort | uniq -c; \
 	grep -h -E '^TARGET[34] ' $(BUILD)/tests/bira_target3.log $(BUILD)/tests/fuse_target4.log \
 	  $(BUILD)/tests/top_fuse_target4.log 2>/dev/null; \
+	exit $$status
+
+# coverage
+# the suite runs again on images built with coverage in their own folder, and every test writes its
+# counters to a file of its own. the test cores and their python environment are those of the test
+# step. the report fails on a missing or unreadable file, a figure below the minimum or an unhit
+# cover property.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_DATA := $(BUILD)/data
+COVERAGE_MINIMUM ?= 90
+VERILATOR_COVERAGE ?= verilator_coverage
+
+coverage:
+	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/report
+	@mkdir -p $(COVERAGE_DIR)/data
+	+@status=0; \
+	$(MAKE) --no-print-directory BUILD=$(COVERAGE_DIR) COVERAGE=1 CORE_DIR=$(CORE_DIR) VENV=$(VENV) test || status=1; \
+	$(PYTHON) dv/coverage/report.py --suite $(SUITE) --data $(COVERAGE_DIR)/data --output $(COVERAGE_DIR)/report \
+	  --exclusions dv/coverage/exclusions.txt --checkers rtl/checkers --plan doc/verification.rst \
+	  --minimum $(COVERAGE_MINIMUM) --verilator-coverage $(VERILATOR_COVERAGE) || status=1; \
 	exit $$status
 
 # target 2 runs 2.47 million cycles, about fifteen minutes at eight nodes and hours at 64, so it
@@ -405,4 +442,4 @@ synth:
 	@bash syn/synth.sh $(BUILD)/syn
 
 clean:
-	rm -rf $(SIM_DIR) $(BUILD)/elab $(BUILD)/tests $(BUILD)/mutants $(BUILD)/formal $(CORE_DIR)
+	rm -rf $(SIM_DIR) $(BUILD)/elab $(BUILD)/tests $(BUILD)/mutants $(BUILD)/formal $(CORE_DIR) $(COVERAGE_DIR)
