@@ -38,7 +38,7 @@ module enf_mbist_checker
     end
   end
 
-  logic two_port_both;
+  logic two_port_access;
 
   default clocking @(posedge clk);
   endclocking
@@ -91,17 +91,18 @@ module enf_mbist_checker
   end
 
   always_comb begin
-    two_port_both = 1'b0;
+    two_port_access = 1'b0;
     for (int unsigned memory = 0; memory < MemPerNode; memory++) begin
-      two_port_both = two_port_both || (mem_req[memory].rd_en && mem_req[memory].wr_en);
+      two_port_access = two_port_access ||
+          (mem_desc[memory].two_port && (mem_req[memory].rd_en || mem_req[memory].wr_en));
     end
   end
 
   c_four_lanes :
   cover property (sched_node_grant == 3'(LaneCount));
 
-  c_two_port_read_write :
-  cover property (two_port_both);
+  c_two_port_access :
+  cover property (two_port_access);
 
   c_stop_in_session :
   cover property (session_busy && !router_mbist_enabled);

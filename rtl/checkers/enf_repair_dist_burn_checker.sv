@@ -69,7 +69,7 @@ module enf_repair_dist_burn_checker
   cover property (burn_fuse_program_valid && done_phase_q);
 
   c_mismatch :
-  cover property (mismatch);
+  cover property (state_q == BURN_READ_WAIT && fuse_burn_data_valid && mismatch);
 
 endmodule
 
