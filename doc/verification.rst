@@ -480,6 +480,429 @@ the egress FIFO of 96 words is not proved at its shipped depth. The TAP
 bridge FIFO crosses two clocks and is not proved, nor are the scan host, the
 MBIST engine, the BIRA, the fuse distributor and the register block.
 
+Coverage
+========
+
+``make coverage`` measures line and branch coverage of the shipped RTL and
+checks the cover properties of the bound checkers. It builds every image of
+the suite again in ``build/coverage`` with ``--coverage-line
+--coverage-user``, the node libraries included, and runs every test of
+``dv/tests/suite.txt`` with its own plusargs. Each test writes its counters to
+a file of its own (``+verilator+coverage+file+``). The images of ``make test``
+are not touched, so the test step keeps its run time.
+
+``dv/coverage/report.py`` checks that every test wrote a file of the expected
+form, merges the files with ``verilator_coverage --write`` and reads the
+merged file. It counts the files ``rtl/*.sv``, which leaves out the checkers
+and the memory macro model, over every instance in every image. The default
+build at 64 nodes, the three reduced builds and ``top_small`` therefore add
+up, and a unit testbench counts for the RTL inside it. A line is covered when
+a point that spans it was reached. Every point of Verilator's line coverage
+other than a block is a branch: both outcomes of an ``if``, with or without an
+``else``, every ``case`` item, and both arms of a conditional operator in
+procedural code. A branch is covered when it was taken in any instance.
+
+The target fails when lines or branches fall below 90 %, when a cover
+property is never hit, or when a coverage file is missing or cannot be read.
+A test listed as a known failure stops before it writes its file, so its
+counters are left out and the report says so. The report prints every line
+and branch that is neither covered nor excluded, and writes these lists and
+the hit count of every cover property to ``build/coverage/report``.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` holds every exclusion as a file, a line or a
+range of lines, and its reason. A line is excluded only when no shipped build
+can reach it or when it serves a test build only. The report fails when an
+excluded line or branch is covered and when an exclusion matches no coverage
+point, so the list has to follow the RTL.
+
+Node library
+------------
+
+The glue that Verilator 5.052 writes for ``--lib-create`` deletes the node
+model in its final call, before the testbench writes the counters that the
+model holds. Coverage builds remove that delete from the generated glue and
+leave the model to the end of the process. The build fails when the glue does
+not hold exactly one such delete, or still holds it afterwards.
+
+Cover properties
+----------------
+
+Every cover property is a labelled ``cover property`` in a bound checker and
+counts as hit when any instance in any image hits it. The plan items are
+those of section Cover points and tests and of the design review, where R1 to
+R10 are the findings of the first review and cases 1 to 6 those of the second.
+R10 concerns the CI time and has no cover property. The report fails on a
+cover property that this table does not name, and on a row whose property no
+checker declares.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 32 22
+
+   * - Checker
+     - Cover property
+     - Condition
+     - Plan item
+   * - ``enf_ring_router_checker``
+     - ``c_header_at_last_node``
+     - A header reaches node 63.
+     - Target 1
+   * - ``enf_ring_router_checker``
+     - ``c_owned_status_word``
+     - A node writes a STATUS word that it owns.
+     - Invariant: no packet lost or duplicated, hop latency fixed
+   * - ``enf_scan_host_checker``
+     - ``c_shift_of_several_words``
+     - A shift completes on its second or later shift-data word.
+     - Invariant: a node consumes exactly its slice
+   * - ``enf_scan_host_checker``
+     - ``c_width8_div8``
+     - A shift completes with an 8-bit slice at ``div`` 8.
+     - Invariant: a node consumes exactly its slice, R9
+   * - ``enf_bira_checker``
+     - ``c_repairable``
+     - A BIRA reports a memory with fails as repairable.
+     - Invariant: a repairable BIRA result, target 3
+   * - ``enf_bira_checker``
+     - ``c_unrepairable``
+     - A BIRA reports a memory as unrepairable.
+     - Corner case: unrepairable memory
+   * - ``enf_node_cfg_checker``
+     - ``c_stream_after_cfg``
+     - A STREAM header reaches the node in the cycle after a good CFG trailer.
+     - Corner case: slice reconfigured between back-to-back packets
+   * - ``enf_ring_router_checker``
+     - ``c_power_off_in_packet``
+     - The synchronized power falls while a packet passes the node.
+     - Corner case: tile powers off while a packet passes, review case 6
+   * - ``enf_bira_checker``
+     - ``c_fail_on_repaired_row``
+     - A fail arrives on a row that an applied slot repairs.
+     - Corner case: later insertion fails on a repaired row
+   * - ``enf_repair_regs_checker``
+     - ``c_unrepairable_set``
+     - An unrepairable flag is set.
+     - Corner case: unrepairable memory, review case 5
+   * - ``enf_ingress_checker``
+     - ``c_tap_axis_same_cycle``
+     - The TAP bridge and the AXI4-Stream port both offer a word while no port owns the ring.
+     - Corner case: TAP and AXI4-Stream request in one cycle
+   * - ``enf_repair_dist_load_checker``
+     - ``c_load_finish``
+     - A fuse load ends.
+     - Target 4
+   * - ``enf_repair_dist_load_checker``
+     - ``c_wait``
+     - A fuse read waits for the controller.
+     - Target 4
+   * - ``enf_repair_dist_load_checker``
+     - ``c_back_to_back``
+     - A fuse read is issued as the previous one returns.
+     - Target 4
+   * - ``enf_ingress_errors_checker``
+     - ``c_header_error``
+     - The header error counter counts.
+     - Ingress error codes
+   * - ``enf_ingress_errors_checker``
+     - ``c_crc_error``
+     - The CRC error counter counts.
+     - Ingress error codes
+   * - ``enf_ingress_errors_checker``
+     - ``c_truncation``
+     - The truncation counter counts.
+     - Ingress error codes
+   * - ``enf_ingress_errors_checker``
+     - ``c_ownership_error``
+     - The ownership error counter counts.
+     - Ingress error codes
+   * - ``enf_ingress_errors_checker``
+     - ``c_framing_error``
+     - The framing error counter counts.
+     - Ingress error codes
+   * - ``enf_egress_checker``
+     - ``c_tp_good_trailer``
+     - A packet leaves the test port with a good trailer.
+     - Ingress error codes
+   * - ``enf_egress_checker``
+     - ``c_tp_bad_trailer``
+     - A packet leaves the test port with a bad trailer.
+     - Ingress error codes
+   * - ``enf_ring_router_checker``
+     - ``c_header_powered_off``
+     - A header passes a powered-off node.
+     - Bypass by power and by enable
+   * - ``enf_ring_router_checker``
+     - ``c_header_disabled``
+     - A header passes a powered but disabled node.
+     - Bypass by power and by enable
+   * - ``enf_ring_router_checker``
+     - ``c_header_at_power_on``
+     - A header reaches a node within five edges of its synchronized power-on.
+     - Bypass by power and by enable, access after power-on
+   * - ``enf_top_checker``
+     - ``c_tp_word_first_cycle``
+     - The test port offers a word at the first edge at which the ingress samples after a core reset (edge 7).
+     - Core reset, access in the first cycle
+   * - ``enf_top_checker``
+     - ``c_axis_transfer_first_cycle``
+     - An AXI4-Stream word transfers at edge 7 after a core reset.
+     - Core reset, access in the first cycle
+   * - ``enf_top_checker``
+     - ``c_apb_first_cycle``
+     - An APB transfer completes at edge 3 after a core reset.
+     - Core reset, access in the first cycle
+   * - ``enf_tap_bridge_checker``
+     - ``c_word_after_core_reset``
+     - The first PACKET word after a core reset, with ``trst_n`` high throughout, enters the FIFO.
+     - Core reset, TAP access after it
+   * - ``enf_tap_ctrl_checker``
+     - ``c_scan_after_trst``
+     - Update-IR is reached within 16 TCK edges of a TCK reset.
+     - TCK reset, TAP access right after it
+   * - ``enf_tap_bridge_checker``
+     - ``c_abort``
+     - A TCK reset aborts a TAP packet at the ingress.
+     - TCK reset under traffic
+   * - ``enf_top_checker``
+     - ``c_return_of_old_owner``
+     - A returned word of one port reaches the ring tail while another port owns the ring.
+     - Ownership change with return packets of the old owner, R3
+   * - ``enf_egress_checker``
+     - ``c_dropped_word``
+     - A ring word without the return flag reaches the egress.
+     - Ownership change, R3
+   * - ``enf_top_checker``
+     - ``c_dropped_at_tail``
+     - A word without the return flag reaches the ring tail.
+     - Ownership change, R3
+   * - ``enf_top_checker``
+     - ``c_returned_header``
+     - A returned header leaves the test port.
+     - Random mixed traffic
+   * - ``enf_ring_router_checker``
+     - ``c_unicast_delivered``
+     - A unicast header is delivered to the partition.
+     - Configuration and status by unicast, group and broadcast
+   * - ``enf_ring_router_checker``
+     - ``c_group_delivered``
+     - A group header is delivered to the partition.
+     - Configuration and status by unicast, group and broadcast
+   * - ``enf_ring_router_checker``
+     - ``c_broadcast_delivered``
+     - A broadcast header is delivered to the partition.
+     - Configuration and status by unicast, group and broadcast
+   * - ``enf_node_cfg_checker``
+     - ``c_commit``
+     - ``CFG_COMMIT`` takes the staged words without a CFG trailer in the same cycle.
+     - Staged node registers and ``CFG_COMMIT``
+   * - ``enf_node_regs_checker``
+     - ``c_staged_commit``
+     - A ``CFG_COMMIT`` write reaches the node.
+     - Staged node registers and ``CFG_COMMIT``
+   * - ``enf_response_compare_checker``
+     - ``c_sticky_set``
+     - A sticky fail bit is set.
+     - Compare, sticky bits and fail log
+   * - ``enf_fail_log_checker``
+     - ``c_log_full``
+     - The scan fail log holds 16 entries.
+     - Compare, sticky bits and fail log
+   * - ``enf_capture_ctrl_checker``
+     - ``c_several_pulses``
+     - A capture sequence of more than one pulse starts.
+     - Compare, sticky bits and fail log (``capture pulses=2``)
+   * - ``enf_capture_ctrl_checker``
+     - ``c_overrun``
+     - A STREAM arrives inside the capture window.
+     - Stream inside the capture window
+   * - ``enf_ring_router_checker``
+     - ``c_return_field``
+     - A STREAM word passes a node in return mode with a return field.
+     - Return mode, R1
+   * - ``enf_node_cfg_checker``
+     - ``c_config_refused``
+     - A configuration is refused.
+     - R1
+   * - ``enf_mbist_decode_checker``
+     - ``c_accept``
+     - An MBIST packet is accepted.
+     - MBIST options
+   * - ``enf_mbist_decode_checker``
+     - ``c_busy_refusal``
+     - A good MBIST packet is refused because the node is busy.
+     - MBIST refusals
+   * - ``enf_mbist_checker``
+     - ``c_four_lanes``
+     - A node is granted four lanes.
+     - MBIST options (``concurrent=4``)
+   * - ``enf_mbist_checker``
+     - ``c_two_port_access``
+     - A two-port memory is read or written.
+     - MBIST options
+   * - ``enf_mbist_checker``
+     - ``c_stop_in_session``
+     - A disable or power-off meets a running session.
+     - MBIST power, R8
+   * - ``enf_bira_checker``
+     - ``c_abort``
+     - A BIRA is aborted in the middle of a memory.
+     - MBIST power
+   * - ``enf_mem_fail_log_checker``
+     - ``c_overflow_limit``
+     - The memory fail log overflow count reaches its limit.
+     - MBIST, BIRA and soft repair
+   * - ``enf_repair_regs_checker``
+     - ``c_soft_repair``
+     - Soft repair writes the repair registers.
+     - MBIST, BIRA and soft repair, R5
+   * - ``enf_repair_regs_checker``
+     - ``c_fused_merge``
+     - A fuse merge sets a fused bit.
+     - R5, review case 4
+   * - ``enf_repair_regs_checker``
+     - ``c_fused_clear``
+     - The fused slots are cleared before a load.
+     - Fuse load, commands, analyze and burn
+   * - ``enf_result_store_checker``
+     - ``c_store_remove``
+     - ``STORE_REMOVE`` or a burn removes slots from the result store.
+     - Corner case: later insertion, review case 4
+   * - ``enf_result_store_checker``
+     - ``c_store_clear``
+     - REPAIR action 2 clears the result store.
+     - Review case 5
+   * - ``enf_repair_dist_load_checker``
+     - ``c_block_without_done``
+     - The loader walks over a block without its done bit.
+     - R7
+   * - ``enf_repair_dist_load_checker``
+     - ``c_cut_header``
+     - The loader walks over a header that a reset cut short.
+     - R7, core reset in mid-burn
+   * - ``enf_repair_dist_load_checker``
+     - ``c_bad_header``
+     - The loader meets a header with a reserved bit or a bad complement.
+     - Fuse load, commands, analyze and burn
+   * - ``enf_repair_dist_burn_checker``
+     - ``c_done_bit_pulse``
+     - A burn blows the done bit of its block.
+     - R7
+   * - ``enf_repair_dist_burn_checker``
+     - ``c_mismatch``
+     - A burn reads back a word that differs from the one programmed.
+     - R7
+   * - ``enf_cmd_queue_checker``
+     - ``c_start_at_done``
+     - A queued command starts as the one before it finishes.
+     - Repair commands against MBIST sessions, review case 2
+   * - ``enf_cmd_queue_checker``
+     - ``c_overflow_at_start``
+     - A command arrives at a full queue in the cycle in which one starts.
+     - Repair commands against MBIST sessions, review case 2
+   * - ``enf_sched_checker``
+     - ``c_grant_clipped``
+     - A grant fills the cap.
+     - R8
+   * - ``enf_sched_checker``
+     - ``c_wait_for_cap``
+     - A request waits three cycles without a repair hold.
+     - R8
+   * - ``enf_scan_host_checker``
+     - ``c_bad_trailer``
+     - A STREAM segment ends with a bad trailer.
+     - R2
+   * - ``enf_response_compare_checker``
+     - ``c_fail_discarded``
+     - An invalid pattern ends with pending fails.
+     - R2
+   * - ``enf_scan_host_checker``
+     - ``c_unobserved``
+     - The unobserved list gains its first pattern.
+     - R6
+   * - ``enf_scan_host_list_checker``
+     - ``c_count_limit``
+     - A pattern list reaches its count limit.
+     - R6
+   * - ``enf_scan_host_checker``
+     - ``c_segment_out_of_sequence``
+     - A segment arrives out of sequence.
+     - Review case 1
+   * - ``enf_scan_host_checker``
+     - ``c_results_pending``
+     - The node shows ``results_pending``.
+     - Review case 3
+   * - ``enf_regs_checker``
+     - ``c_window_read``
+     - A node-window read completes.
+     - Registers
+   * - ``enf_regs_checker``
+     - ``c_window_closed``
+     - A node-window access waits for the window.
+     - Registers
+   * - ``enf_regs_checker``
+     - ``c_window_error``
+     - A node-window access ends with ``apb_pslverr``.
+     - Registers
+   * - ``enf_regs_irq_checker``
+     - ``c_irq``
+     - The ``irq`` pin is asserted.
+     - Registers
+   * - ``enf_ctrl_master_checker``
+     - ``c_meet``
+     - The fuse side and the register block request the control ring in one cycle.
+     - Registers
+   * - ``enf_ctrl_master_checker``
+     - ``c_back_to_back``
+     - Control-ring words leave in consecutive cycles.
+     - Registers
+   * - ``enf_node_regs_checker``
+     - ``c_partition_register_off``
+     - A partition register of a powered-off node is accessed.
+     - Registers
+   * - ``enf_node_regs_checker``
+     - ``c_always_on_write_off``
+     - An always-on register of a powered-off node is written.
+     - Registers
+   * - ``enf_axis_in_checker``
+     - ``c_transfer``
+     - An AXI4-Stream input word transfers.
+     - TAP bridge and AXI4-Stream port
+   * - ``enf_axis_in_checker``
+     - ``c_wait``
+     - An AXI4-Stream input word waits for ``axis_in_tready``.
+     - TAP bridge and AXI4-Stream port, R4
+   * - ``enf_axis_out_checker``
+     - ``c_full_store``
+     - The egress FIFO holds 96 words.
+     - R4
+   * - ``enf_axis_out_checker``
+     - ``c_backpressure``
+     - The sink holds off an output word.
+     - R4
+   * - ``enf_top_checker``
+     - ``c_credit_empty``
+     - The ingress has no AXI4-Stream credit left.
+     - R4
+   * - ``enf_egress_checker``
+     - ``c_axis_last``
+     - A packet ends on ``axis_out``.
+     - TAP bridge and AXI4-Stream port
+   * - ``enf_ingress_checker``
+     - ``c_lock_to_port``
+     - The ownership lock holds its port as owner.
+     - TAP bridge and AXI4-Stream port
+   * - ``enf_tap_bridge_checker``
+     - ``c_word_waits``
+     - A TAP word waits for the ingress.
+     - TAP bridge and AXI4-Stream port
+   * - ``enf_tap_ctrl_checker``
+     - ``c_update_ir``
+     - The TAP controller reaches Update-IR.
+     - TAP bridge and AXI4-Stream port
+
 Cover points and tests
 ======================
 
