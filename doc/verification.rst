@@ -527,6 +527,40 @@ model holds. Coverage builds remove that delete from the generated glue and
 leave the model to the end of the process. The build fails when the glue does
 not hold exactly one such delete, or still holds it afterwards.
 
+Figures
+-------
+
+``make coverage`` has not yet run to its end on this version. On a shared
+machine with a load average near 23, a run at four jobs took 80 minutes to
+build the coverage images, and only the five 64-node tests had ended when the
+figures below were taken. ``top_mbist_example`` passed in 796 s when run again
+alone, after it ran past the time-out of 1,800 s under that load. The figures
+merge these five tests with ``mbist_random`` and ``fuse_random`` from coverage
+images of the same RTL built apart, so they understate the whole suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Figure
+     - Required
+     - Measured on seven tests
+   * - Lines of ``rtl/*.sv``
+     - at least 90 %
+     - 95.82 % (3,855 of 4,023), 3 lines excluded
+   * - Branches of ``rtl/*.sv``
+     - at least 90 %
+     - 90.61 % (1,553 of 1,714)
+   * - Cover properties hit
+     - all 89
+     - 45 of 89
+
+Coverage costs about 2.6 times the CPU time of a test without it (measured on
+``mbist_random`` and the 64-node tests against the same load), so the whole
+suite is expected to take about 12 minutes on eight idle cores, with the
+64-node image, its node library and ``top_mbist_example`` as the longest
+chain.
+
 Cover properties
 ----------------
 
