@@ -144,6 +144,12 @@ module enf_capture_ctrl_checker
   a_stale_after_capture_pulse :
   assert property (cg_en && !scan_en |=> capture_return_stale);
 
+  c_overrun :
+  cover property (capture_overrun);
+
+  c_several_pulses :
+  cover property (accept && cfg_capture_settings.pulse_count > 3'd1);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
