@@ -25,9 +25,29 @@ the chains or the responses of the test cores from the kyupy pattern files,
 compare, sticky bits, the fail log, the invalid and unobserved lists, the held
 pattern, segments, capture and return mode.
 
-The model also takes the words that the TAP bridge and the AXI4-Stream port
-transfer into the ingress, follows ownership between the three ports and
-predicts the words on ``axis_out``. The memory model (``enf_mem_model.svh``)
+The model decides the owner of the data ring from the words that the three
+ports offer, by the fixed priority, the ownership lock and the release time. It
+drops and counts test-port words while another port owns the ring and predicts
+``axis_in_tready`` under the credit rule, with a credit spent for every
+returning AXI4-Stream word that enters the ring and returned by every transfer
+on ``axis_out``. Every transfer that the TAP bridge and the AXI4-Stream port
+make into the ingress is checked against that decision, and the words on
+``axis_out`` are predicted in order. A ``CONTROL`` or ``RELEASE_TIME`` write
+that completes at edge w is taken to be in force for words transferred from
+edge w+1.
+
+A TAP bridge word is placed by the Update-DR edge that pushed it. It may first
+be offered at any ``clk`` edge from three to four periods after that edge, and
+a word that waited behind another by the third edge after the transfer of the
+one before. The model accepts either outcome where the specification leaves it
+free: ``axis_in_tready`` in the grant cycle, a credit returned on ``axis_out``
+in the cycle before the ready decision, and the count of a test-port word that
+a lock to another port refuses while no port owns the ring. The first such
+word splits the model into both outcomes, and later words follow the outcome
+that survives. After a TCK reset the TAP bridge words are taken as they come
+until the next push, because one or two can still reach the ingress.
+
+The memory model (``enf_mem_model.svh``)
 keeps its own copy of every memory with its faults and spare rows and columns,
 runs each accepted MBIST session over it as the engine and the collar would,
 and applies the BIRA of Enif-PSN interface specification, section BIRA, record
@@ -162,6 +182,17 @@ cycle. The test then holds the sink off for three times the stall limit plus
 2,000 cycles. The ingress must take exactly 96 returning words, hold
 ``axis_in_tready`` low inside a packet for the rest of the stall, count no
 ingress error and return every packet whole once the sink is ready.
+``top_axis_throughput_64`` runs the same test on the 64-node build.
+
+``top_ports_random`` drives the three ports at once in rounds. Each round
+draws a release time, a lock to any port or none, a lock change in mid-traffic
+and its removal, gaps on the test port and the AXI4-Stream port, and a sink
+with random ready and long stalls. The TAP host sends two- and three-word
+packets at 50 MHz and keeps two words of room in the FIFO. A round ends with
+a controller STATUS frame from the test port, which the scoreboard compares
+with the model, and the test ends with a comparison of the whole block and
+node state. It fails when the TAP bridge and the AXI4-Stream port never offer
+a header in the same cycle at a ring that either could take.
 
 Targets
 =======
@@ -542,6 +573,7 @@ The findings of the design review keep their tests in the review tables.
        header follows after the release time. In ``top_ports_lock`` both wait
        behind a lock to no port, so both request in the cycle in which the
        lock is cleared, and the TAP header must reach node 0 first.
+       ``top_ports_random`` meets the case under random traffic and counts it.
      - in make test
    * - Target 1: ingress to node k in k+3 cycles, status within 70 cycles
      - ``top_latency``. Node k is reached in exactly k+3 cycles for every k,

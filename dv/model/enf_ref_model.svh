@@ -1,3 +1,5 @@
+localparam int EgressCredits = 96;
+
 typedef struct {
   longint sampled;
   int node;
@@ -26,6 +28,16 @@ typedef struct {
   enf_source_e          other_source;
   bit                   axis_offered;
   bit                   tap_close;
+
+  // what the ports offered, for the model's own grant
+  logic [WordWidth-1:0] axis_data;
+  bit                   axis_last;
+  bit                   tap_may;
+  bit                   tap_must;
+  bit                   tap_free;
+  bit                   tap_header;
+  bit                   axis_header;
+  bit                   credit_returned;
 } enf_model_input_t;
 
 typedef struct {
@@ -44,8 +56,24 @@ typedef struct {
 
 typedef enum int {
   FORK_NONE,
-  FORK_AVAIL
+  FORK_AVAIL,
+  FORK_REFUSED_WORD
 } enf_fork_kind_e;
+
+// a register setting that takes effect at an edge
+typedef struct {
+  longint edge_number;
+  bit     is_lock;
+  bit     lock_valid;
+  logic [1:0] lock_owner;
+  int unsigned release_time;
+} enf_setting_t;
+
+// a pushed TAP word: the edges between which it may first be offered to the ingress
+typedef struct {
+  longint earliest;
+  longint latest;
+} enf_tap_window_t;
 
 typedef struct {
   enf_fork_kind_e kind;
@@ -99,6 +127,7 @@ class enf_model_context;
   bit lock_valid;
   logic [1:0] lock_owner;
   longint error_clears[$];
+  enf_setting_t settings[$];
 
   enf_node_event_t events[$];
   enf_id_list node_events[];
@@ -298,6 +327,13 @@ class enf_model_world;
   logic [WordWidth-1:0] last_header;
   longint error_total;
 
+  // egress credits, an AXI4-Stream grant whose word is due at the next edge, and the port
+  // decision of the cycle against the transfers the design made
+  int credits;
+  bit axis_waits;
+  int refused_choice;
+  string port_mismatch;
+
   // ring word between the ingress and the nodes
   int stage;
   bit ring_valid;
@@ -383,6 +419,10 @@ class enf_model_world;
     last_code = '0;
     last_header = '0;
     error_total = 0;
+    credits = EgressCredits;
+    axis_waits = 1'b0;
+    refused_choice = -1;
+    port_mismatch = "";
     stage = 0;
     ring_valid = 1'b0;
     egress_return = 1'b0;
@@ -441,6 +481,10 @@ class enf_model_world;
     other.last_code = last_code;
     other.last_header = last_header;
     other.error_total = error_total;
+    other.credits = credits;
+    other.axis_waits = axis_waits;
+    other.refused_choice = refused_choice;
+    other.port_mismatch = port_mismatch;
     other.stage = stage;
     other.ring_valid = ring_valid;
     other.ring_kind = ring_kind;
@@ -487,6 +531,8 @@ class enf_model_world;
         crc_errors != other.crc_errors || truncations != other.truncations ||
         ownership_errors != other.ownership_errors || framing_errors != other.framing_errors ||
         last_code != other.last_code || last_header != other.last_header ||
+        credits != other.credits || axis_waits != other.axis_waits ||
+        port_mismatch != other.port_mismatch ||
         stage != other.stage || egress_return != other.egress_return ||
         egress_crc != other.egress_crc || port_source != other.port_source ||
         discard_source != other.discard_source || egress_source != other.egress_source ||
@@ -743,6 +789,101 @@ class enf_model_world;
     endcase
   endfunction
 
+  function bit lock_allows(input enf_owner_e port);
+    return !ctx.lock_valid || ctx.lock_owner == port;
+  endfunction
+
+  function void port_fault(input longint cycle, input string text);
+    if (port_mismatch == "") port_mismatch = $sformatf("edge %0d: %s", cycle, text);
+  endfunction
+
+  // Grant, release and ready from the specification, checked against the transfers the design
+  // made. A word offered while a lock to another port leaves the ring without owner is refused,
+  // and whether it counts as an ownership error is not given. The model follows both outcomes
+  // from the first such word and keeps the one chosen for every later word.
+  function void port_decision(input longint cycle, ref enf_model_input_t in);
+    bit tap_seen = in.other_valid && in.other_source == SRC_TAP;
+    bit axis_seen = in.other_valid && in.other_source == SRC_AXIS;
+    bit axis_may;
+    bit axis_must;
+    int strict_credits = credits;
+    int loose_credits = credits + int'(in.credit_returned);
+    bit needs_credit;
+
+    // ready of the AXI4-Stream port under the credit rule
+    if (in_packet && port_source == SRC_AXIS) needs_credit = header[19];
+    else if (discarding && discard_source == SRC_AXIS) needs_credit = 1'b0;
+    else needs_credit = in.axis_data[19];
+    axis_may = in.axis_offered && (!needs_credit || loose_credits > 0);
+    axis_must = in.axis_offered && (!needs_credit || strict_credits > 0);
+    if (!in_packet && !discarding && in.axis_data[19] &&
+        header_error(in.axis_data, node_count) != ERR_NONE) begin
+      axis_must = 1'b0;
+    end
+
+    case (owner)
+      OWNER_NONE: begin
+        if (in.tp_valid && lock_allows(OWNER_TEST_PORT)) begin
+          if (tap_seen) port_fault(cycle, "TAP bridge word taken while the test port is granted");
+          if (axis_seen) port_fault(cycle, "AXI4-Stream word taken while the test port is granted");
+        end else begin
+          bit tap_wants = in.tap_must && !in.tap_free && lock_allows(OWNER_TAP);
+          if (tap_seen && !in.tap_free && !(in.tap_may && lock_allows(OWNER_TAP))) begin
+            port_fault(cycle, ctx.lock_valid && ctx.lock_owner != OWNER_TAP ?
+                       "TAP bridge granted against the lock" :
+                       "TAP bridge word taken before it can have reached the ingress");
+          end
+          if (tap_wants && !tap_seen) port_fault(cycle, "TAP bridge word not granted with no owner");
+          if (axis_seen && (tap_seen || tap_wants)) begin
+            port_fault(cycle, "AXI4-Stream granted while the TAP bridge presents a word");
+          end else if (axis_seen && !lock_allows(OWNER_AXIS)) begin
+            port_fault(cycle, "AXI4-Stream granted against the lock");
+          end else if (axis_seen && !axis_may) begin
+            port_fault(cycle, "AXI4-Stream word taken with no egress credit");
+          end
+
+          // tready may be low in the grant cycle, and the word is then due at the next edge
+          if (!tap_seen && !tap_wants && !axis_seen && in.axis_offered &&
+              lock_allows(OWNER_AXIS) && port_mismatch == "") begin
+            owner = OWNER_AXIS;
+            port_source = SRC_AXIS;
+            release_count = 0;
+            axis_waits = 1'b1;
+          end
+        end
+      end
+      OWNER_TEST_PORT: begin
+        if (tap_seen) port_fault(cycle, "TAP bridge word taken while the test port owns the ring");
+        if (axis_seen) port_fault(cycle, "AXI4-Stream word taken while the test port owns the ring");
+      end
+      OWNER_TAP: begin
+        if (axis_seen) port_fault(cycle, "AXI4-Stream word taken while the TAP bridge owns the ring");
+        if (!in.tap_free) begin
+          if (tap_seen && !in.tap_may) port_fault(cycle, "TAP bridge word taken before it can have reached the ingress");
+          if (!tap_seen && in.tap_must) port_fault(cycle, "TAP bridge owner's word not taken");
+        end
+      end
+      default: begin
+        if (tap_seen) port_fault(cycle, "TAP bridge word taken while AXI4-Stream owns the ring");
+        if (axis_seen && !axis_may) port_fault(cycle, "AXI4-Stream word taken with no egress credit");
+        if (!axis_seen && axis_must) begin
+          port_fault(cycle, $sformatf("axis_in_tready low for the owner with %0d credits", strict_credits));
+        end
+      end
+    endcase
+    if (axis_seen || !in.axis_offered) axis_waits = 1'b0;
+  endfunction
+
+  // credits spent by a returning AXI4-Stream word that entered the ring, and returned one cycle
+  // after the transfer on axis_out
+  function void credit_update(input enf_model_input_t in);
+    if (ring_valid && ring_source == SRC_AXIS && port_source == SRC_AXIS &&
+        (ring_kind == KIND_HEADER ? ring_data[19] : header[19])) begin
+      credits--;
+    end
+    if (in.credit_returned) credits++;
+  endfunction
+
   function void clear_errors(input longint cycle, input string why);
     header_errors = '0;
     crc_errors = '0;
@@ -768,6 +909,7 @@ class enf_model_world;
 
   // ingress: port registers and check stage
   function void ingress(input longint cycle, input enf_model_input_t in);
+    enf_owner_e owner_before;
     int error;
     bit valid;
     bit last;
@@ -794,7 +936,12 @@ class enf_model_world;
     end
 
     // test-port words while another port owns the ring are dropped one by one
-    if (in.tp_valid && (in.other_valid || owner == OWNER_TAP || owner == OWNER_AXIS)) begin
+    owner_before = owner;
+    port_decision(cycle, in);
+    if (in.tp_valid && owner_before == OWNER_NONE && !lock_allows(OWNER_TEST_PORT)) begin
+      if (refused_choice != 1) count_error(ERR_OWNERSHIP, in.tp_data, cycle);
+      in.tp_valid = 1'b0;
+    end else if (in.tp_valid && (in.other_valid || owner == OWNER_TAP || owner == OWNER_AXIS)) begin
       count_error(ERR_OWNERSHIP, in.tp_data, cycle);
       in.tp_valid = 1'b0;
     end
@@ -982,6 +1129,7 @@ class enf_model_world;
         if (choice == 0) avail_high[request.event_id] = request.latch_edge;
         else avail_low[request.event_id] = request.latch_edge + 1;
       end
+      FORK_REFUSED_WORD: refused_choice = choice;
       default: ;
     endcase
   endfunction
@@ -1232,7 +1380,14 @@ class enf_model_world;
   function bit step(input longint cycle, input enf_model_input_t in, output enf_fork_t request);
     request.kind = FORK_NONE;
     if (stage == 0) begin
+      if (refused_choice < 0 && in.tp_valid && owner == OWNER_NONE &&
+          !lock_allows(OWNER_TEST_PORT)) begin
+        request.kind = FORK_REFUSED_WORD;
+        request.latch_edge = cycle;
+        return 1'b0;
+      end
       ingress(cycle, in);
+      credit_update(in);
       stage = 1;
     end
     if (node_fork(cycle, request)) return 1'b0;
@@ -1258,7 +1413,21 @@ class enf_ref_model;
   logic [WordWidth-1:0] input_data[$];
   enf_model_input_t other_inputs[longint];
   bit axis_offers[longint];
+  enf_axis_expect_t axis_offer_words[longint];
+  bit axis_returns[longint];
   bit tap_closes[longint];
+
+  // TAP bridge words pushed and not yet taken, and the port decisions the design broke
+  localparam int TapRefillEdges = 2;
+  enf_tap_window_t tap_windows[$];
+  longint tap_last_transfer;
+  bit tap_free;
+  bit tap_mid;
+  bit axis_mid;
+  int unsigned port_mismatches;
+  longint unsigned both_headers;
+  longint unsigned both_headers_no_owner;
+  longint unsigned tap_words_timed;
   longint next_cycle;
   bit in_reset;
   longint reset_cycle;
@@ -1281,6 +1450,12 @@ class enf_ref_model;
     reset_cycle = 0;
     write_hold = Never;
     late_writes = 0;
+    tap_last_transfer = -1;
+    tap_free = 1'b1;
+    port_mismatches = 0;
+    both_headers = 0;
+    both_headers_no_owner = 0;
+    tap_words_timed = 0;
   endfunction
 
   function int unsigned latency();
@@ -1326,7 +1501,13 @@ class enf_ref_model;
     input_data.delete();
     other_inputs.delete();
     axis_offers.delete();
+    axis_offer_words.delete();
+    axis_returns.delete();
     tap_closes.delete();
+    tap_windows.delete();
+    tap_free = 1'b1;
+    tap_mid = 1'b0;
+    axis_mid = 1'b0;
     ctx.node_writes.delete();
     write_hold = Never;
   endfunction
@@ -1341,6 +1522,14 @@ class enf_ref_model;
     in.other_source = SRC_TEST_PORT;
     in.axis_offered = 1'b0;
     in.tap_close = 1'b0;
+    in.axis_data = '0;
+    in.axis_last = 1'b0;
+    in.tap_may = 1'b0;
+    in.tap_must = 1'b0;
+    in.tap_free = 1'b0;
+    in.tap_header = 1'b0;
+    in.axis_header = 1'b0;
+    in.credit_returned = 1'b0;
     return in;
   endfunction
 
@@ -1359,8 +1548,129 @@ class enf_ref_model;
   endfunction
 
   // axis_in_tvalid high at an edge, which keeps an owning AXI4-Stream port from being idle
-  function void axis_offer(input longint cycle);
+  function void axis_offer(input longint cycle, input logic [WordWidth-1:0] data = '0,
+                           input bit last = 1'b0);
+    enf_axis_expect_t word;
+    word.data = data;
+    word.care = '1;
+    word.packet = -1;
+    word.kind = int'(last);
     axis_offers[cycle] = 1'b1;
+    axis_offer_words[cycle] = word;
+  endfunction
+
+  // a word taken on axis_out at an edge returns its credit
+  function void axis_return(input longint cycle);
+    axis_returns[cycle] = 1'b1;
+  endfunction
+
+  // a word that Update-DR pushed, with the edges at which it can first be offered
+  function void tap_pushed(input longint earliest, input longint latest);
+    enf_tap_window_t window;
+    if (in_reset) return;
+    window.earliest = earliest;
+    window.latest = latest;
+    tap_windows.push_back(window);
+    tap_free = 1'b0;
+  endfunction
+
+  // After a TCK reset a word or two can still reach the ingress, so the TAP bridge is taken
+  // as it comes until the next push.
+  function void tap_forget();
+    tap_windows.delete();
+    tap_free = 1'b1;
+    tap_mid = 1'b0;
+  endfunction
+
+  // CONTROL and RELEASE_TIME written at edge w are in force for words transferred from w+1
+  function void lock_at(input longint edge_number, input bit valid, input logic [1:0] owner);
+    enf_setting_t setting;
+    setting.edge_number = edge_number + 1;
+    setting.is_lock = 1'b1;
+    setting.lock_valid = valid;
+    setting.lock_owner = owner;
+    setting.release_time = 0;
+    ctx.settings.push_back(setting);
+  endfunction
+
+  function void release_time_at(input longint edge_number, input int unsigned value);
+    enf_setting_t setting;
+    setting.edge_number = edge_number + 1;
+    setting.is_lock = 1'b0;
+    setting.lock_valid = 1'b0;
+    setting.lock_owner = '0;
+    setting.release_time = value;
+    ctx.settings.push_back(setting);
+  endfunction
+
+  function void port_inputs(input longint cycle, ref enf_model_input_t in);
+    while (ctx.settings.size() != 0 && ctx.settings[0].edge_number <= cycle) begin
+      enf_setting_t setting = ctx.settings.pop_front();
+      if (setting.is_lock) begin
+        ctx.lock_valid = setting.lock_valid;
+        ctx.lock_owner = setting.lock_owner;
+      end else begin
+        ctx.release_time = setting.release_time;
+      end
+    end
+    if (axis_offer_words.exists(cycle)) begin
+      in.axis_data = axis_offer_words[cycle].data;
+      in.axis_last = axis_offer_words[cycle].kind != 0;
+    end
+    in.axis_header = in.axis_offered && !axis_mid;
+    in.credit_returned = axis_returns.exists(cycle - 1);
+    in.tap_free = tap_free;
+    if (tap_free) begin
+      in.tap_may = 1'b1;
+    end else if (tap_windows.size() != 0) begin
+      longint earliest = tap_windows[0].earliest;
+      longint latest = tap_windows[0].latest;
+      if (tap_last_transfer + 1 > earliest) earliest = tap_last_transfer + 1;
+      if (tap_last_transfer + 1 + TapRefillEdges > latest) latest = tap_last_transfer + 1 + TapRefillEdges;
+      in.tap_may = cycle >= earliest;
+      in.tap_must = cycle >= latest;
+    end
+    in.tap_header = in.tap_must && !tap_mid;
+    if (in.tap_header && in.axis_header) begin
+      both_headers++;
+      if (worlds.size() != 0 && worlds[0].owner == OWNER_NONE && !in.tp_valid &&
+          (!ctx.lock_valid || ctx.lock_owner == OWNER_TAP || ctx.lock_owner == OWNER_AXIS)) begin
+        both_headers_no_owner++;
+      end
+    end
+  endfunction
+
+  // the design's transfers of the cycle move the port queues on
+  function void port_transfers(input longint cycle, input enf_model_input_t in);
+    if (in.other_valid && in.other_source == SRC_TAP) begin
+      if (tap_windows.size() != 0) void'(tap_windows.pop_front());
+      tap_last_transfer = cycle;
+      tap_mid = !in.other_last;
+      if (!in.tap_free) tap_words_timed++;
+    end
+    if (in.other_valid && in.other_source == SRC_AXIS) axis_mid = !in.other_last;
+    if (in.tap_close) tap_mid = 1'b0;
+  endfunction
+
+  // worlds that broke no port rule are kept; when none is left the first break is reported
+  function void port_verdict(input longint cycle);
+    enf_model_world kept[$];
+    foreach (worlds[i]) if (worlds[i].port_mismatch == "") kept.push_back(worlds[i]);
+    if (kept.size() != 0) begin
+      worlds = kept;
+      return;
+    end
+    port_mismatches++;
+    if (port_mismatches <= 20) begin
+      enf_model_world world = worlds[0];
+      $display("PORT MISMATCH %0d %s", port_mismatches, world.port_mismatch);
+      $display("  owner %s, lock %0b to %0d, release time %0d, credits %0d, TAP words waiting %0d%s",
+               world.owner.name(), ctx.lock_valid, ctx.lock_owner, ctx.release_time, world.credits,
+               tap_windows.size(), tap_windows.size() != 0 ? $sformatf(
+               " (first offered from edge %0d to %0d)", tap_windows[0].earliest,
+               tap_windows[0].latest) : "");
+    end
+    foreach (worlds[i]) worlds[i].port_mismatch = "";
   endfunction
 
   // the ingress closed a TAP bridge packet that the host did not end
@@ -1443,6 +1753,7 @@ class enf_ref_model;
     in.tp_data = data;
     in.axis_offered = axis_offers.exists(cycle);
     in.tap_close = tap_closes.exists(cycle);
+    port_inputs(cycle, in);
     pending = worlds;
     while (pending.size() != 0) begin
       enf_model_world world = pending.pop_front();
@@ -1458,6 +1769,8 @@ class enf_ref_model;
       end
     end
     worlds = done;
+    port_verdict(cycle);
+    port_transfers(cycle, in);
     merge(cycle);
   endfunction
 

@@ -282,8 +282,12 @@ class enf_scoreboard;
       $display("scoreboard: %0d node-window writes reached the model after their cycle",
                model.late_writes);
     end
+    if (model.port_mismatches != 0) begin
+      $display("scoreboard: %0d port decisions differ from the model", model.port_mismatches);
+    end
     passed = mismatch_words == 0 && missed_words == 0 && never_seen == 0 &&
-        packets_checked != 0 && model.world_overflows == 0 && model.late_writes == 0;
+        packets_checked != 0 && model.world_overflows == 0 && model.late_writes == 0 &&
+        model.port_mismatches == 0;
     if (!print_verdict) begin
       $display("scoreboard verdict: %s", passed ? "pass" : "fail");
     end else if (passed) begin

@@ -21,6 +21,7 @@ class enf_axis_driver;
   // every transfer and every cycle with tvalid high, for the reference model
   enf_axis_transfer   transfers     [$];
   bit                 offered       [longint unsigned];
+  enf_axis_beat_t     offered_beat  [longint unsigned];
 
   function new(input virtual enf_axis_if vif);
     this.vif = vif;
@@ -77,7 +78,10 @@ class enf_axis_driver;
         end
       end
       #1;
-      if (vif.in_tvalid) offered[cycle_count+1] = 1'b1;
+      if (vif.in_tvalid) begin
+        offered[cycle_count+1] = 1'b1;
+        offered_beat[cycle_count+1] = {vif.in_tlast, vif.in_tdata};
+      end
       if (vif.in_tvalid && vif.in_tready && vif.rst_n) begin
         enf_axis_transfer transfer = new();
         transfer.edge_number = cycle_count + 1;
@@ -115,6 +119,7 @@ class enf_axis_monitor;
   enf_axis_packet     current;
   longint unsigned    words_seen;
   longint unsigned    valid_edges    [$];
+  longint unsigned    transfer_edges [$];
   bit                 held_valid;
   enf_axis_beat_t     held_beat;
   bit                 trace;
@@ -178,6 +183,7 @@ class enf_axis_monitor;
       if (!transfer) continue;
 
       words_seen++;
+      transfer_edges.push_back(cycle_count + 1);
       if (current == null) begin
         current = new();
         current.first_edge = cycle_count + 1;

@@ -25,6 +25,11 @@ class enf_env;
   int unsigned      tap_fed;
   int               tap_remaining;
 
+  // time of one clk edge and the period, to place Update-DR edges among the clk edges
+  longint unsigned  edge_reference;
+  longint unsigned  edge_reference_time;
+  longint unsigned  clock_period;
+
   function new(input virtual enf_tb_if vif, input int unsigned node_count, input bit enable_compare,
                input bit enable_axis, input int unsigned seed);
     this.vif = vif;
@@ -68,9 +73,16 @@ class enf_env;
         taken++;
       end
       foreach (axis_in.offered[edge_number]) begin
-        if (edge_number > offered_upto) model.axis_offer(longint'(edge_number));
+        if (edge_number > offered_upto) begin
+          model.axis_offer(longint'(edge_number), axis_in.offered_beat[edge_number].data,
+                           axis_in.offered_beat[edge_number].last);
+        end
       end
       axis_in.offered.delete();
+      axis_in.offered_beat.delete();
+      while (axis_out.transfer_edges.size() != 0) begin
+        model.axis_return(longint'(axis_out.transfer_edges.pop_front()));
+      end
       offered_upto = cycle_count + 1;
       while (axis_compare_next());
     end
@@ -116,11 +128,33 @@ class enf_env;
     return 1'b1;
   endfunction
 
+  task clock_watch();
+    @(posedge vif.clk);
+    #1;
+    edge_reference = cycle_count;
+    edge_reference_time = $time - 1;
+    @(posedge vif.clk);
+    clock_period = $time - edge_reference_time;
+  endtask
+
+  // A pushed word reaches the ingress 3 to 4 core cycles after its Update-DR, so it can first
+  // be offered at every clk edge from 3 to 4 periods after that TCK edge.
+  function void tap_push_window(input longint unsigned update_time);
+    longint unsigned from_time = update_time + 3 * clock_period - edge_reference_time;
+    longint unsigned to_time = update_time + 4 * clock_period - edge_reference_time;
+    longint earliest = longint'(edge_reference + (from_time + clock_period - 1) / clock_period);
+    longint latest = longint'(edge_reference + to_time / clock_period);
+    model.tap_pushed(earliest, latest);
+  endfunction
+
   // TAP bridge words into the model, at the edge at which node 0 shows them less three
   task tap_feed();
     forever begin
       @(negedge vif.clk);
       #2;
+      while (tap.update_times.size() != 0 && clock_period != 0) begin
+        tap_push_window(tap.update_times.pop_front());
+      end
       while (head_tap_words.size() != 0) begin
         enf_ring_word_t word = head_tap_words.pop_front();
         longint unsigned seen_edge = head_tap_edges.pop_front();
@@ -239,6 +273,7 @@ class enf_env;
       axis_feed();
       tap_feed();
       apb_watch();
+      clock_watch();
     join_none
     // three tck periods with both resets low, because in simulation a reset net that starts low
     // resets its flops only at a clock edge, and only the TAP driver moves tck
@@ -263,6 +298,8 @@ class enf_env;
     tap_reset_pending = 1'b1;
     vif.trst_n = 1'b0;
     tap.forget_state();
+    tap.update_times.delete();
+    model.tap_forget();
     repeat (low_cycles) @(negedge vif.clk);
     vif.trst_n = 1'b1;
   endtask

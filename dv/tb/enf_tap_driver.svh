@@ -30,6 +30,10 @@ class enf_tap_driver;
   enf_word_t         sent_data        [$];
   bit                sent_last        [$];
 
+  // times of the Update-DR edges that pushed a word with room, for the reference model
+  bit                note_update;
+  longint unsigned   update_times     [$];
+
   function new(input virtual enf_tap_if vif);
     this.vif = vif;
     half_period = 10ns;
@@ -124,6 +128,7 @@ class enf_tap_driver;
     tick(1'b0, 1'b0, tdo);
     shift(data_in, length, data_out);
     tick(1'b1, 1'b0, tdo);
+    if (note_update && data_out[0]) update_times.push_back($time + half_period);
     tick(1'b0, 1'b0, tdo);
     scans++;
     lock.put();
@@ -153,7 +158,9 @@ class enf_tap_driver;
     // pass node 0 by then, so it is listed first and taken back if the FIFO had no room.
     sent_data.push_back(data);
     sent_last.push_back(last);
+    note_update = 1'b1;
     dr_scan({31'b0, last, data}, 33, out);
+    note_update = 1'b0;
     room = out[0];
     check(out[32:1] == '0, $sformatf("tap: PACKET captured %h", out[32:0]));
     if (room) begin

@@ -42,6 +42,7 @@ package enf_tb_env_pkg;
   `include "enf_test_fuse.svh"
   `include "enf_test_regs_irq.svh"
   `include "enf_test_tap.svh"
+  `include "enf_test_ports_random.svh"
   `include "enf_test_mbist_base.svh"
   `include "enf_test_mbist_repair.svh"
   `include "enf_test_mbist_options.svh"

@@ -212,6 +212,7 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       return repair_state;
     end
     "top_axis_throughput": begin enf_test_axis_throughput throughput = new(env); return throughput; end
+    "top_ports_random": begin enf_test_ports_random ports_random = new(env); return ports_random; end
     default: return null;
   endcase
 endfunction

@@ -134,8 +134,8 @@ class enf_test_axis_throughput extends enf_test;
           "ready sink: axis_in_tready low in %0d edges with axis_in_tvalid high", refused_edges));
     span = out_edges[words-1] - out_edges[0] + 1;
     ratio = real'(words) / real'(span);
-    $display("AXIS_THROUGHPUT words=%0d cycles=%0d words_per_cycle=%0.4f in_flight_max=%0d credits=%0d",
-             words, span, ratio, in_flight, Credits);
+    $display("AXIS_THROUGHPUT nodes=%0d words=%0d cycles=%0d words_per_cycle=%0.4f in_flight_max=%0d credits=%0d credit_stalls=%0d",
+             env.node_count, words, span, ratio, in_flight, Credits, refused_edges);
     check(span == words, $sformatf("ready sink: %0d words out over %0d cycles", words, span));
     check(in_flight + 1 <= Credits, $sformatf(
           "ready sink: %0d words in flight, more than the credits allow", in_flight));

@@ -50,11 +50,10 @@ virtual class enf_test_ctrl extends enf_test;
           "apb write %04h %08h: pslverr %0b, expected %0b", addr, data, result.slverr, expect_error));
     if (!addr[15]) regs.block_write(addr, data);
     if (addr == 16'h074) efuse.pulse_setting = data & 32'hFFFF;
-    if (addr == 16'h008) env.model.ctx.release_time = data[15:0];
+    if (addr == 16'h008) env.model.release_time_at(longint'(result.complete_edge), data[15:0]);
     if (addr == 16'h00C) env.model.ctx.stall_limit = data[15:0];
     if (addr == 16'h004) begin
-      env.model.ctx.lock_valid = data[0];
-      env.model.ctx.lock_owner = data[2:1];
+      env.model.lock_at(longint'(result.complete_edge), data[0], data[2:1]);
     end
     if (addr == 16'h028 && data[0]) env.model.clear_errors_at(longint'(result.complete_edge));
     if (addr == 16'h060 && data[3:0] == CTRL_CLEAR_ERRORS) begin

@@ -1,0 +1,135 @@
+// all three ports at once, with random gaps, locks, release times and sink stalls
+class enf_test_ports_random extends enf_test_ports;
+  int unsigned rounds;
+  int unsigned tp_packets;
+  int unsigned tap_packets;
+  int unsigned axis_packets;
+  int unsigned locked_rounds;
+  bit          tap_busy;
+
+  function new(input enf_env env, input string name = "top_ports_random");
+    super.new(env, name, PORTS_OWNERSHIP);
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
+  endfunction
+
+  function enf_packet any_packet(input bit ret);
+    enf_words_t payload;
+    int unsigned node = random_range(0, env.node_count - 1);
+    case (random_range(0, 5))
+      0: return env.make_packet(OP_CAPTURE, DEST_BROADCAST, 0, ret, payload);
+      1: return env.status_packet(DEST_UNICAST, node, 0, 1'b0);
+      2: return env.status_packet(DEST_CONTROLLER, 0, 0, 1'b0);
+      3: return env.stream_packet(DEST_UNICAST, node, ret, random_range(1, 12));
+      4: return env.cfg_packet(DEST_UNICAST, node, ret, legal_cfg(16'(random_range(0, 3))));
+      default: begin
+        payload.push_back(32'h0);
+        return env.make_packet(OP_REPAIR, DEST_UNICAST, node, ret, payload);
+      end
+    endcase
+  endfunction
+
+  // two or three words a packet, because every TAP word takes 37 TCK periods
+  function enf_packet short_packet();
+    enf_words_t payload;
+    if (random_range(0, 1) == 0) begin
+      return env.make_packet(OP_CAPTURE, DEST_GROUP, random_range(0, 15), 1'b1, payload);
+    end
+    payload.push_back(32'h0);
+    return env.make_packet(OP_REPAIR, DEST_BROADCAST, 0, 1'b1, payload);
+  endfunction
+
+  task test_port_traffic(input int unsigned count);
+    repeat (count) begin
+      void'(env.send(any_packet(1'(random_range(0, 1))), random_range(0, 60)));
+      tp_packets++;
+    end
+  endtask
+
+  // the host keeps two words of room in the FIFO, so that no push can find it full
+  task tap_traffic(input int unsigned count);
+    tap_busy = 1'b1;
+    repeat (count) begin
+      enf_words_t words = packet_words(short_packet());
+      repeat (random_range(0, 300)) @(negedge env.vif.clk);
+      foreach (words[i]) begin
+        bit room;
+        while (env.tap.sent_data.size() >= 6) @(negedge env.vif.clk);
+        env.tap.push_word(words[i], i == words.size() - 1, room);
+        check(room, $sformatf("tap: word %h found the FIFO full", words[i]));
+      end
+      tap_packets++;
+    end
+    tap_busy = 1'b0;
+  endtask
+
+  task axis_traffic(input int unsigned count);
+    repeat (count) begin
+      repeat (random_range(0, 200)) @(negedge env.vif.clk);
+      env.axis_in.push(packet_words(any_packet(random_range(0, 3) != 0)));
+      axis_packets++;
+    end
+  endtask
+
+  task sink_traffic(input int unsigned cycles);
+    repeat (cycles / 50) begin
+      if (random_range(0, 9) == 0) env.axis_out.stall(random_range(50, 400));
+      env.axis_out.ready_percent = random_range(30, 100);
+      repeat (50) @(negedge env.vif.clk);
+    end
+    env.axis_out.ready_percent = 100;
+  endtask
+
+  task lock(input bit valid, input int unsigned owner);
+    write_reg(16'h004, {29'h0, 2'(owner), valid});
+  endtask
+
+  task round(input int unsigned index);
+    int unsigned release_choices[8] = '{0, 1, 2, 3, 5, 8, 16, 40};
+    int unsigned lock_choice = random_range(0, 7);
+    env.begin_case($sformatf("round %0d", index));
+    write_reg(16'h008, release_choices[random_range(0, 7)]);
+    env.axis_in.gap_percent = random_range(0, 50);
+    env.axis_in.gap_longest = random_range(1, 12);
+    if (lock_choice < 4) begin
+      lock(1'b1, lock_choice);
+      locked_rounds++;
+    end
+    fork
+      test_port_traffic(random_range(1, 4));
+      tap_traffic(random_range(1, 2));
+      axis_traffic(random_range(2, 6));
+      sink_traffic(3000);
+      begin
+        repeat (random_range(200, 2500)) @(negedge env.vif.clk);
+        if (random_range(0, 1) == 0) lock(1'b1, random_range(0, 3));
+        repeat (random_range(50, 600)) @(negedge env.vif.clk);
+        lock(1'b0, 0);
+      end
+    join
+    env.driver.wait_idle();
+    env.axis_in.wait_idle();
+    wait_tap_drained();
+    env.settle();
+
+    // counters and owner of the round through the test port
+    void'(env.send(env.status_packet(DEST_CONTROLLER, 0, 0, 1'b0), 2));
+    env.settle();
+  endtask
+
+  task body();
+    longint unsigned both;
+    longint unsigned both_free;
+    env.tap.set_period(20ns);
+    env.tap.reset();
+    for (int unsigned index = 0; index < rounds; index++) round(index);
+    both = env.model.both_headers;
+    both_free = env.model.both_headers_no_owner;
+    $display("PORTS_RANDOM rounds=%0d locked=%0d test_port=%0d tap=%0d axis=%0d tap_words_timed=%0d both_headers=%0d both_headers_granted=%0d",
+             rounds, locked_rounds, tp_packets, tap_packets, axis_packets,
+             env.model.tap_words_timed, both, both_free);
+    check(both != 0, "the TAP bridge and AXI4-Stream never presented a header in the same cycle");
+    check(both_free != 0,
+          "the TAP bridge and AXI4-Stream never met with a header each at a free ring");
+    whole_state("after the rounds");
+  endtask
+endclass
