@@ -1604,6 +1604,8 @@ class enf_ref_model;
   endfunction
 
   function void port_inputs(input longint cycle, ref enf_model_input_t in);
+    // a build without the AXI4-Stream port never grants it
+    if (!ctx.enable_axis) in.axis_offered = 1'b0;
     while (ctx.settings.size() != 0 && ctx.settings[0].edge_number <= cycle) begin
       enf_setting_t setting = ctx.settings.pop_front();
       if (setting.is_lock) begin

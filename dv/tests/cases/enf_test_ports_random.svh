@@ -130,6 +130,26 @@ class enf_test_ports_random extends enf_test_ports;
     check(both != 0, "the TAP bridge and AXI4-Stream never presented a header in the same cycle");
     check(both_free != 0,
           "the TAP bridge and AXI4-Stream never met with a header each at a free ring");
-    whole_state("after the rounds");
+    final_state("after the rounds");
+  endtask
+
+  // Each node-window read takes NODE_COUNT + 3 cycles, so past eight nodes only the registers of
+  // the first, the last and two random nodes are read. The state dump still brings the status of
+  // every node through the ring.
+  task final_state(input string when);
+    int unsigned chosen[$];
+    if (env.node_count <= 8) begin
+      whole_state(when);
+      return;
+    end
+    chosen = '{0, env.node_count - 1, random_range(1, env.node_count - 2),
+               random_range(1, env.node_count - 2)};
+    env.settle();
+    check_block_regs(when);
+    foreach (chosen[i]) check_node_regs(chosen[i], when);
+    check_array(when);
+    env.begin_case({when, " state dump"});
+    env.state_dump();
+    env.settle();
   endtask
 endclass
