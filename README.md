@@ -58,7 +58,7 @@ and result store, and the AXI4-Stream port. Each reduced build is linted, elabor
 ## Use
 
 ```
-make lint elab test mutants formal
+make lint elab test mutants formal coverage
 ```
 
 This is the test command, and `.ci/run` installs what it needs and runs it. `make lint` runs
@@ -74,20 +74,28 @@ assertions on, runs the suite in `dv/tests/suite.txt` from random initial state 
 and prints one `N passed, N failed` line and the figures of targets 1, 3 and 4. Most top-level
 tests run on an eight-node build with every feature (`top_small`). The default 64-node build
 runs the tests that need the full ring: targets 1 and 4, the scan and memory-test operations of
-the example configuration (specification, section Example configuration) and one random run. `make mutants` applies each row of `dv/mutants/mutants.tsv` to a
+the example configuration (specification, section Example configuration), random three-port
+traffic and one random run. `make mutants` applies each row of `dv/mutants/mutants.tsv` to a
 copy of the RTL, runs the row's test against it, and proves rows marked equivalent again with
 eqy. `make targets` runs the target-2 measurement, which is kept out of `make test` for its run
-time. `make formal` proves five property sets with SymbiYosys, on the synchronous FIFO, the
-repair command queue, the ingress ownership and credits, the ring router and the control-ring
-stop, each also checked in simulation by its bound checker (Enif-PSN verification plan,
-section Formal proofs). `make synth` runs outside CI (see Synthesis).
+time. `make formal` proves eight property sets with SymbiYosys, on the synchronous FIFO, the
+repair command queue, the ingress ownership and credits, the ring router, the control-ring
+stop, the test scheduler, the TAP bridge FIFO and the egress credit loop, each also checked in
+simulation by its bound checker (Enif-PSN verification plan, section Formal proofs).
+`make coverage` builds every image of the suite again with Verilator line and user coverage in
+`build/coverage`, runs the whole suite there with one coverage file per test, and fails when
+the lines or branches of the shipped RTL fall below 90 %, when a cover property of the bound
+checkers is never hit, or when a coverage file is missing or unreadable (Enif-PSN verification
+plan, section Coverage). `make synth`, `make pnr` and `make gates` run outside CI (see
+Synthesis, Layout and Gate-level checks).
 
 The top-level images link `enf_node` as a library that Verilator builds once per pair of node
 parameters, because Verilator writes separate code for every instance of a large module and 64
 nodes came to 1.2 GB of C++ (Enif-PSN verification plan, section Test builds). Each test is
 a make job that starts once its image is built, longest first. `.ci/run` runs lint, elab and
-test under one make with one job slot per core, then the mutants and the proofs, prints the time of every
-step and lists every failed test, mutant row and check at the end.
+test under one make with one job slot per core, then the mutants, the proofs and coverage,
+prints the time of every step, lists every failed test, mutant row and check, and ends with the
+coverage figures.
 
 The test cores of the scan tests are written in `dv/tests/cases/cores`, synthesized with Yosys
 and stitched into scan chains at build time, and their expected responses are computed at build
@@ -106,7 +114,9 @@ time with kyupy 0.0.5 in a virtual environment in the build folder. The requirem
 
 The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and with the sink
 held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876 cycles
-against a stall limit of 1,024 with no abort (`top_axis_throughput`, eight nodes, `make test`).
+against a stall limit of 1,024 with no abort, at eight nodes (`top_axis_throughput`) and at 64
+nodes, where 972 words return in 972 cycles with at most 71 words in flight and no credit stall
+(`top_axis_throughput_64`), both in `make test`.
 
 A clean clone of this version passed `.ci/run` with an empty home folder on an otherwise idle
 8-core machine in 8.2 minutes. Lint, elab and test under one make took 354 s from their common
@@ -142,20 +152,39 @@ printed:
 | `tck`, worst setup slack | +5,911 ps, no failing endpoint |
 | TAP crossings, worst slack against the maximum delay | +2,271 ps (a FIFO word into the read register), 41 endpoints, none failing |
 
-The total negative slack of every clock is zero. Hold timing is not checked in synthesis, and
-no layout has been run.
+The total negative slack of every clock is zero. Hold timing is not checked in synthesis. These
+figures are from the RTL before the change that lets a `CFG_COMMIT` write reach a header of its
+own cycle, which adds a 2:1 multiplexer in front of the node's group match and header decode;
+`make synth` has not been run again since.
+
+LAYOUT_SECTION
+
+### Gate-level checks
+
+`make gates` synthesizes the top flattened, with its node, at `NODE_COUNT` 1 through the flow's
+synthesis (`syn/config.mk` with `SYN_NODE_COUNT`). `make gates-test` runs `top_unicast` on that
+netlist in Verilator with the cells' Liberty functions, and `make gates-reset` starts the
+netlist from unknown values in Icarus with the ASAP7 cell models. The last run, on the RTL before
+the configuration-commit change and on two cores of a shared machine, printed:
+
+| Figure | Value | Make target |
+| --- | --- | --- |
+| Cells | 174,951 (20,512 flops, 2 register-file macros), 23,278.6 um2, 22.6 minutes | `make gates-synth` |
+| `top_unicast` on the netlist | passed (248 cycles, 225 checks, 7 packets); fails on a scratch copy of the netlist with one hop-register output inverted | `make gates-test` |
+| Control outputs after reset from X | 204 bits known in each of 200 cycles after release, no settling cycle allowed | `make gates-reset` |
+| Verilator image | 18 to 22 minutes in Verilator (7 GB), 12 minutes of C++ at `-O0` | `make gates-test` |
 
 ## Known issues
 
-- The testbench's BIRA checker declares a record with a queue inside its clocked block, so
-  Verilator creates and frees a queue for every lane of every node on every cycle. This costs
-  about a quarter of the run time at 64 nodes, but checks nothing less.
 - Target 2 is measured by `make targets`, not by `make test`. Its 200 patterns are 2.47 million
   bus cycles, about fifteen minutes at eight nodes and hours at 64, which does not fit the CI
   time. `make test` runs the same example configuration at 64 nodes for a few patterns
   (`top_scan_example`) and checks its results, but does not print the payload fraction.
 - No layout has been run, and `make pnr` and `make coverage` do not exist yet, although every
   unit now runs at the top level.
+- The gate-level check runs one test (`top_unicast`) at one node. The bound checkers are left
+  out, because the netlist no longer has the modules they bind to, the hop monitors sit on flops
+  found by name, and a test that forces the node enable vector fails on the netlist.
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
   design needs about 18 GB in Yosys.
 - The top-level images and the node, node-register and scan-host testbenches simulate the
@@ -165,9 +194,21 @@ no layout has been run.
   loops, reset use) see the ring-sized units of the default build (ingress, register block,
   scheduler, fuse side) at eight nodes only. The 64-node default build is linted by Verilator
   through elaboration, and by slang in full.
-- The node testbench avoids power-on next to queued register writes, disables next to MBIST
-  packets and capture overruns, and runs with no memory present and the grant tied low. It
-  accepts a register read one edge either side of the cycle the specification gives.
+- The node testbench's random traffic runs with no memory present. Memories and the scheduler
+  grant are checked there only by the directed `node_memories` sessions (one full, one stopped
+  by a disable), because the specification gives the end of a session with memories only as a
+  lower bound. It sends broadcast writes to partition registers only while every partition is
+  powered and settled, because the one error bit of a broadcast cannot show which node took the
+  write, and it holds headers out of a node's power-on window.
+- No test has seen a partition answer an access within the three cycles after power-on in which
+  either answer is allowed, so a write taken in that window is not exercised.
+- The node testbench's own model still applies a `CFG_COMMIT` write after a header of the same
+  cycle and accepts one in the cycle after a CFG trailer, as the node did before. Its random
+  traffic does not reach these cases. The top-level model and `top_cfg_window` follow the
+  specification.
+- The top-level memory model ends an empty MBIST session that a disable stops with no error,
+  while the specification and the node record error 7. No top-level test reaches that case; the
+  node testbench checks it.
 - A fuse header that a core reset cut short is walked over as one word, so each such reset costs
   one word of the array. A header with a reserved bit, or with the done bit beside a wrong
   complement, stops a load with `header_error`, and burns are refused until a load finds no such
@@ -177,26 +218,21 @@ no layout has been run.
   meets no session runs at once in the model. An overflow behind a command that is still running
   is therefore checked only through `COMMAND` writes (`top_fuse_queue`), and `COMMAND` writes
   bypass the model's queue.
-- The reference model does not decide ring ownership. It takes the owner from the transfers
-  the design makes, so priority, the lock, the release time and `axis_in_tready` under the
-  credit rule are checked by directed tests only (`top_ports_ownership`, `top_ports_lock`,
-  `top_ports_handover`, `top_axis_throughput`), never under random traffic. A test-port word
-  that a lock to another port refuses while no port owns the ring has no outcome in the
-  specification, and the `TAPSTATUS` FIFO level is not defined to the word.
-- `top_cfg_window` fails and is listed as known, because a `CFG_COMMIT` write is in force one
-  cycle later than the specification gives (specification, section Node configuration). With
-  the write reaching the node in cycle r, a CAPTURE header in the node's hop register in cycle
-  r+1 meets the old configuration, and only one in cycle r+2 runs. A `CFG_COMMIT` that reaches
-  the node in the cycle in which a CFG trailer is in its hop register therefore leaves the staged
-  configuration in force instead of the packet's (specification, section Requests that meet).
-- The ingress credit counter stops at 96, so a credit returned while it is full is caught only
-  by the bound checker.
+- The reference model decides ring ownership, the ownership errors and `axis_in_tready` under
+  the credit rule, and checks them under random traffic (`top_ports_random`). It accepts either
+  outcome where the specification leaves one free: a test-port word that a lock to another port
+  refuses while no port owns the ring, `axis_in_tready` in the grant cycle, and a credit
+  returned in the cycle before the ready decision. It does not compare the `TAPSTATUS` FIFO
+  level, and it places TAP words in a window of 3 to 4 core cycles after Update-DR, which is all
+  the specification gives. When a `CONTROL` or `RELEASE_TIME` write takes effect for ownership,
+  and whether an ingress-made trailer spends a credit, are taken from the model's reading of the
+  specification and are not stated there to the cycle.
+- The egress credit loop is proved with a one-stage ring only, and the return of every credit
+  within `NODE_COUNT`+103 cycles is checked in simulation, not proved. The TAP bridge FIFO is
+  proved at four words with synchronizers that capture settled values.
 - The reference model resets a powered-off partition only when the next ring word passes that
   node, so register reads in between would see stale status bits 17 and 18. The tests send a
   status frame after each power cycle.
-- At the top level the exhaustive allocator's verdict for each memory is printed but not
-  asserted. The repair invariant (a repairable result covers every logged fail with free spares
-  only, and a flagged memory gets no slot) is asserted there by `enf_repair_invariant.svh`.
 - A pattern whose unload was carried by a STREAM that the ingress refused is named in no node
   list. The next STREAM reports the lost pattern unobserved, and the one before it shows only in
   the ingress header-error count and last-error header (`top_scan_lost_both`), so the tester must
@@ -210,8 +246,6 @@ no layout has been run.
   disable that comes after the last memory's end, before the test reads the node, as a stop.
   The tests avoid that timing.
 - The BIRA's failed-spare rule and its checker assume two spares of each kind.
-- `top_axis_throughput` runs at eight nodes. At 64 nodes the absence of a credit stall follows
-  from 96 credits against at most 71 words in flight and has not been measured.
 - In simulation a reset net that starts low has no falling edge, so its flops reset only at their
   first clock edge. The testbench clocks the TAP three times with both resets low at power-up,
   the SRAM models skip their protocol check at the first edge, and every bound checker starts at
@@ -219,14 +253,7 @@ no layout has been run.
   off until the next reset.
 - Some assertions cannot fail as the RTL is written (for example `a_one_strobe` and
   `a_strobe_busy` of the REPAIR action checker, and the pass-through checks of the AXI4-Stream
-  input), and `a_absent_node_at_once` can only fire in builds with fewer than 64 nodes. The TAP
-  testbenches never reach the pause states, so a wrong transition there is not caught by the
-  TAP controller's checker in the tests.
-- In return mode with a return lag of one shift and `se_settle` of 0 or 1, a capture gap below
-  the minimum leaves an undefined return field in the words that carry a held shift's unload
-  between the window's pulse and three cycles after the last capture pulse (specification,
-  section Capture). Feeding the chain outputs straight into the return field would close it, at
-  the cost of a long input path.
+  input), and `a_absent_node_at_once` can only fire in builds with fewer than 64 nodes.
 - Mutant rows m005 and m013 are waived as equivalent by reasoning; m029 is proved equivalent by
   eqy in `make mutants`. A row whose test runs past 300 s counts as survived. The mutant
   runner gives Verilator's unchanged output files their old times back, so that only the C++
