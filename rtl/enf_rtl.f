@@ -60,6 +60,7 @@ rtl/enf_sched.sv
 rtl/enf_regs_irq.sv
 rtl/enf_regs_block.sv
 rtl/enf_regs.sv
+rtl/enf_head.sv
 rtl/enf_top.sv
 rtl/enf_tap_pkg.sv
 rtl/enf_fifo_async.sv

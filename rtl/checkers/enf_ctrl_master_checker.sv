@@ -150,8 +150,8 @@ module enf_ctrl_master_checker
 
 endmodule
 
-// bound at the top, where the ring length is known
-bind enf_top enf_ctrl_master_checker #(
+// bound at the head, where the ring length is known
+bind enf_head enf_ctrl_master_checker #(
     .NODE_COUNT(NODE_COUNT)
 ) u_ctrl_master_checker (
     .clk             (clk),
@@ -161,6 +161,6 @@ bind enf_top enf_ctrl_master_checker #(
     .regs_ctrl_req   (regs_ctrl_req),
     .ctrl_regs_accept(ctrl_regs_accept),
     .ctrl_regs_resp  (ctrl_regs_resp),
-    .master_ring_word(ctrl_word[0]),
-    .ring_master_word(ctrl_word[NODE_COUNT])
+    .master_ring_word(master_ring_word),
+    .ring_master_word(ring_master_word)
 );

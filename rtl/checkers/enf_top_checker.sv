@@ -297,7 +297,7 @@ module enf_top_checker
 
 endmodule
 
-bind enf_top enf_top_checker #(
+bind enf_head enf_top_checker #(
     .NODE_COUNT (NODE_COUNT),
     .ENABLE_AXIS(ENABLE_AXIS)
 ) u_top_checker (
@@ -311,8 +311,8 @@ bind enf_top enf_top_checker #(
     .tap_ingress_abort      (tap_ingress_abort),
     .axis_ingress_valid     (axis_ingress_word.valid),
     .ingress_axis_ready     (ingress_axis_ready),
-    .ring_head_word         (ring_word[0]),
-    .ring_tail_word         (ring_word[NODE_COUNT]),
+    .ring_head_word         (ingress_ring_word),
+    .ring_tail_word         (ring_egress_word),
     .tp_out_valid           (tp_out_valid),
     .tp_out_data            (tp_out_data),
     .egress_axis_valid      (egress_axis_word.valid),
