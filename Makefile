@@ -72,7 +72,7 @@ VENV := $(BUILD)/venv
 KYUPY_VERSION := 0.0.5
 KYUPY_STAMP := $(VENV)/kyupy-$(KYUPY_VERSION)
 
-.PHONY: lint elab test targets images cores mutants synth clean
+.PHONY: lint elab test targets images cores mutants synth pnr clean
 
 # lint
 # each build is linted by both tools as separate jobs. verilator flattens the design for its last
@@ -403,6 +403,11 @@ $(FORMAL_TARGETS): formal-%:
 # full-size default build through the flow's synthesis, timed at the slow corner, outside ci
 synth:
 	@bash syn/synth.sh $(BUILD)/syn
+
+# the head and the node pieces through the flow's layout at both corners, outside ci
+PIECES ?=
+pnr:
+	@PIECES="$(PIECES)" bash syn/pnr.sh $(BUILD)/pnr
 
 clean:
 	rm -rf $(SIM_DIR) $(BUILD)/elab $(BUILD)/tests $(BUILD)/mutants $(BUILD)/formal $(CORE_DIR)
