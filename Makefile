@@ -77,7 +77,7 @@ VENV := $(BUILD)/venv
 KYUPY_VERSION := 0.0.5
 KYUPY_STAMP := $(VENV)/kyupy-$(KYUPY_VERSION)
 
-.PHONY: lint elab test coverage targets images cores mutants synth clean
+.PHONY: lint elab test coverage targets images cores mutants synth pnr gates clean
 
 # lint
 # each build is linted by both tools as separate jobs. verilator flattens the design for its last
@@ -505,6 +505,11 @@ gates-reset: $(GATES_NETLIST) dv/gates/tb_gates_reset.sv
 	grep -E '^(UNKNOWN|checked|unknown|TEST)' $(GATES_DIR)/reset/run.log | head -n 60; \
 	grep -q '^TEST PASSED' $(GATES_DIR)/reset/run.log || { \
 	  echo "gates-reset: FAILED, log in $(GATES_DIR)/reset/run.log"; exit 1; }
+
+# the head and the node pieces through the flow's layout at both corners, outside ci
+PIECES ?=
+pnr:
+	@PIECES="$(PIECES)" bash syn/pnr.sh $(BUILD)/pnr
 
 clean:
 	rm -rf $(SIM_DIR) $(BUILD)/elab $(BUILD)/tests $(BUILD)/mutants $(BUILD)/formal $(CORE_DIR) $(COVERAGE_DIR)
