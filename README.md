@@ -157,7 +157,25 @@ figures are from the RTL before the change that lets a `CFG_COMMIT` write reach 
 own cycle, which adds a 2:1 multiplexer in front of the node's group match and header decode;
 `make synth` has not been run again since.
 
-LAYOUT_SECTION
+### Layout
+
+`make pnr` runs the stock OpenROAD flow for ASAP7 to a routed layout at the WC and BC corners,
+from `syn/config.mk` and `syn/enf_top.sdc`, and `syn/pnr_report.sh` reads each piece's reports
+and fails on a missing report, corner or line it cannot parse, and on any violation. Because the
+block is far above 40,000 cells, it is laid out in pieces, each under 40,000 cells: the head
+(`enf_head`, every unit of the top outside the node ring), and the node as five pieces, the
+always-on part (`enf_pnr_aon`: router, control-ring stop, node and repair registers,
+interrupts), the scan path (`enf_pnr_scan`), the memory test (`enf_mbist`), one BIRA lane of
+four (`enf_bira`) and the result store with the status pages and repair actions
+(`enf_pnr_store`). Each piece takes `clk` at 384 MHz and `tck` at 50 MHz and the port budget of
+520 ps maximum and 50 ps minimum from the same SDC. No piece has reached a routed layout yet (see
+Known issues). The best figures so far:
+
+| Piece | Cells (synthesis) | State | Best figures |
+| --- | --- | --- | --- |
+| head | 37,820, 5,642 um2 | detailed routing not finished | after global route, worst setup slack +197 ps and worst hold slack +27.9 ps over both corners, 51,417 instances after the clock tree |
+| aon | 8,845, 1,240 um2 | stopped in the repair after the clock tree, twice | hold -21 ps after 17,143 hold buffers |
+| scan, mbist, bira, store | about 25,000, 37,000, 13,600 and 28,000 | not run | |
 
 ### Gate-level checks
 
@@ -180,8 +198,15 @@ the configuration-commit change and on two cores of a shared machine, printed:
   bus cycles, about fifteen minutes at eight nodes and hours at 64, which does not fit the CI
   time. `make test` runs the same example configuration at 64 nodes for a few patterns
   (`top_scan_example`) and checks its results, but does not print the payload fraction.
-- No layout has been run, and `make pnr` and `make coverage` do not exist yet, although every
-  unit now runs at the top level.
+- No layout piece has been routed to the end, so no piece shows the release figures (every net
+  routed, no DRC violation, no negative slack at WC and BC). The head stopped in detailed
+  routing. The always-on node piece misses hold by 21 ps after two attempts: its minimum input
+  delay of 50 ps is taken against the ideal clock, while the piece's own clock tree arrives about
+  270 ps later at BC, so every register fed from a port needs about 220 ps of delay cells, more
+  than the repair's buffer limit allows. The scan, memory-test, BIRA and result-store pieces have
+  not been run, and the glue logic of `enf_node` itself (about 4,000 cells) is in no piece.
+- `make gates` has not been run since the head and tail units moved into `enf_head`. Its ring
+  probes now take the head's path, which has been read but not run.
 - The gate-level check runs one test (`top_unicast`) at one node. The bound checkers are left
   out, because the netlist no longer has the modules they bind to, the hop monitors sit on flops
   found by name, and a test that forces the node enable vector fails on the netlist.
