@@ -137,11 +137,11 @@ with that model in every ring position, at the slow corner with `syn/enf_top.sdc
 384 MHz, `tck` at 50 MHz). The gray pointers of the TAP FIFO into their synchronizers, and the
 FIFO words into the read register, are held to a maximum delay of one core period, the smaller
 of the two, with no hold check between the clocks. The flags that cross through single-bit
-synchronizers are false paths, and any other path between `clk` and `tck` is timed as a
-synchronous one. The step fails on a timer warning other than the library's own, a clock
+synchronizers are false paths, and so is the core reset into the `tck`-side reset synchronizer
+of the FIFO's write side, which it clears asynchronously. Any other path between `clk` and `tck`
+is timed as a synchronous one. The step fails on a timer warning other than the library's own, a clock
 without a timed path, an unclocked register, a combinational loop, or a failing endpoint in a
-clock or among the TAP crossings. The last run, on this version's RTL, took 11 minutes and
-printed:
+clock or among the TAP crossings. The last run took 11 minutes and printed:
 
 | Figure | Value |
 | --- | --- |
