@@ -154,8 +154,9 @@ clock or among the TAP crossings. The last run took 11 minutes and printed:
 
 The total negative slack of every clock is zero. Hold timing is not checked in synthesis. These
 figures are from the RTL before the change that lets a `CFG_COMMIT` write reach a header of its
-own cycle, which adds a 2:1 multiplexer in front of the node's group match and header decode;
-`make synth` has not been run again since.
+own cycle, which adds a 2:1 multiplexer in front of the node's group match and header decode,
+and before the head and tail units moved into `enf_head`. `make synth` has not been run again
+since.
 
 ### Layout
 
