@@ -96,23 +96,27 @@ Each candidate world also holds the test scheduler and the interrupt sources.
 An accepted MBIST session with memories raises its request two cycles after
 the cycle in which its trailer is delivered, and the scheduler model grants
 one request a cycle to the first requesting node at or after the round-robin
-pointer, within the cap and outside repair commands. The model learns that a
-session ended only when the test has seen it end, so it gives the grants that
-follow a release at that point, in ring order from the pointer. A grant whose
-choice could depend on that delay, because a second request was raised after
-the earliest cycle at which the block could have released a grant, leaves the
-pointer open until a grant with a single candidate sets it again.
-``BIST_STATUS`` is compared in full while no request is outstanding. With
-requests outstanding it is compared in full, in the cycle in which the APB
-read or the check stage of the controller frame takes it, until the earliest
-cycle in which a granted session can have released its grant (its request
-cycle plus 13 cycles plus the operations of its longest memory), as long as
-the pointer is known, no repair command may hold the grants and no requesting
-node has been disabled or powered off without the model having applied it.
-Otherwise only the pointer is compared. The node interrupt bits are set from
-the rising edges of the model's flags, from the command error count and from
-``results_lost``. A bit whose flag the model cannot know yet is left open
-until it rises. The BIST idle event is set when the last grant is released.
+pointer, within the cap in force in the cycle before the grant and outside
+repair commands. An open session takes its lane count from its grant. When the
+grant cycle is known, the model builds the session's lane plan from the memory
+sizes and the March program and releases the grant in the cycle after the
+request falls, two cycles after the last done pulse. The grant cycle is known
+while the pointer is known, no earlier grant can have fallen unseen, no repair
+command has held the grants and no session has been stopped since the
+scheduler was last idle. Otherwise the model learns that a session ended only
+when the test has seen it end, and gives the grants that follow a release at
+that point, in ring order from the pointer. A grant whose choice could depend
+on that delay leaves the pointer open until a grant with a single candidate
+sets it again. ``BIST_STATUS`` is compared in full, in the cycle in which the
+APB read or the check stage of the controller frame takes it, while no request
+is outstanding, and with requests outstanding as long as every grant has a
+known cycle or none can have fallen yet (its request cycle plus 13 cycles plus
+the operations of its longest memory), the pointer is known, no repair command
+may hold the grants and no requesting node has been disabled or powered off
+without the model having applied it. Otherwise only the pointer is compared.
+The node interrupt bits are set from the rising edges of the model's flags,
+from the command error count and from ``results_lost``. A bit whose flag the
+model cannot know yet is left open until it rises. The BIST idle event is set when the last grant is released.
 
 The exhaustive spare allocator (``enf_spare_alloc.svh``) tries every
 assignment of each free row spare to a failing row, or to none, and of each

@@ -272,12 +272,28 @@ class enf_mem_context;
   int unsigned misses;
   string miss_cases[$];
   int unsigned bist_cap = 8;
+  int unsigned cap_from[longint];
 
   function new(input int unsigned node_count);
     this.node_count = node_count;
     generation = '1;
     alloc = new();
     trace = $test$plusargs("enf_mem_trace");
+  endfunction
+
+  // BIST_CAP written at an edge, for the grant decisions of that cycle and later
+  function void set_cap(input longint cycle, input int unsigned cap);
+    bist_cap = cap == 0 ? 1 : cap;
+    cap_from[cycle] = bist_cap;
+  endfunction
+
+  function int unsigned cap_at(input longint cycle);
+    int unsigned cap = 8;
+    foreach (cap_from[from]) begin
+      if (from > cycle) break;
+      cap = cap_from[from];
+    end
+    return cap;
   endfunction
 
   // the model's own copy of every memory, kept in step with the test's setup

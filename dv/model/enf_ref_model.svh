@@ -282,6 +282,7 @@ class enf_model_context;
 endclass
 
 class enf_model_world;
+  localparam longint Never = 64'h3FFF_FFFF_FFFF_FFFF;
   enf_model_context ctx;
   int unsigned node_count;
 
@@ -749,7 +750,10 @@ class enf_model_world;
   function void bist_status_word(input longint cycle, output logic [WordWidth-1:0] word,
                                  output logic [WordWidth-1:0] care);
     bit exact;
-    if (cycle > irq.sched_cycle) irq.advance(cycle, ctx.mem.bist_cap, ctx.fuse_open_until);
+    if (cycle > irq.sched_cycle) begin
+      irq.advance(cycle, ctx.mem, ctx.fuse_open_until);
+      take_grants();
+    end
     exact = cycle == irq.sched_cycle && irq.pointer_known && cycle >= ctx.fuse_open_until &&
         cycle < irq.release_bound();
     for (int k = 0; k < int'(node_count) && exact; k++) begin
@@ -1138,7 +1142,12 @@ class enf_model_world;
   function void nodes(input longint cycle);
     enf_node_write_t writes[$];
     if (ctx.node_writes.exists(cycle)) writes = ctx.node_writes[cycle];
-    if (!ring_valid && writes.size() == 0) return;
+    if (!ring_valid && writes.size() == 0) begin
+      for (int k = 0; k < int'(node_count); k++) begin
+        if (off_due(k, cycle + k + 2)) catch_up(k, cycle + k + 2);
+      end
+      return;
+    end
     for (int k = 0; k < int'(node_count); k++) begin
       longint latch = cycle + k + 2;
       bit written = 1'b0;
@@ -1154,7 +1163,41 @@ class enf_model_world;
       foreach (writes[i]) if (writes[i].node == k) repair_register(k, latch, writes[i]);
       irq_node(k, latch);
     end
-    irq.advance(cycle + 2, ctx.mem.bist_cap, ctx.fuse_open_until);
+    irq.advance(cycle + 2, ctx.mem, ctx.fuse_open_until);
+    take_grants();
+  endfunction
+
+  // A power-off resets the partition at its own edge rather than at the next word, so that
+  // register reads between the power cycle and the next word see the reset state.
+  function bit off_due(input int k, input longint latch);
+    foreach (ctx.node_events[k].ids[i]) begin
+      int id = ctx.node_events[k].ids[i];
+      longint effective;
+      if (!ctx.events[id].is_power || ctx.events[id].value) continue;
+      effective = ctx.events[id].sampled + 2;
+      if (effective > node_time[k] && effective <= latch) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A disable that the engine first sees after the last done pulse of its session does not stop
+  // it. The model can tell only for a session whose grant cycle it knows.
+  function bit disable_late(input int k, input longint latch);
+    longint seen = Never;
+    enf_lane_plan plan;
+    if (!mem[k].session_open || mem[k].session_empty) return 1'b0;
+    if (!irq.was_granted(k) || !irq.grant_exact[k]) return 1'b0;
+    foreach (ctx.node_events[k].ids[i]) begin
+      int id = ctx.node_events[k].ids[i];
+      if (ctx.events[id].is_power || ctx.events[id].value) continue;
+      if (ctx.events[id].sampled + 1 > node_time[k] && ctx.events[id].sampled + 1 <= latch &&
+          ctx.events[id].sampled < seen) begin
+        seen = ctx.events[id].sampled;
+      end
+    end
+    if (seen == Never) return 1'b0;
+    plan = mem[k].lane_plan(mem[k].outcome, irq.grant_lanes[k]);
+    return seen > irq.grant_cycle[k] + 2 + plan.last_done;
   endfunction
 
   // power and enable changes of node k up to a latch edge
@@ -1162,12 +1205,14 @@ class enf_model_world;
     bit powered_off;
     longint power_edge;
     if (went_off(k, latch, powered_off, power_edge)) begin
+      bit running = mem[k].session_open && !mem[k].session_empty;
       if (node_packet[k] != NODE_IDLE) node_packet[k] = NODE_IGNORING;
-      enf_mem_hooks::went_off(this, k, powered_off);
+      if (powered_off || !disable_late(k, latch)) enf_mem_hooks::went_off(this, k, powered_off);
       if (powered_off) begin
         scan[k].power_cut(power_edge + 1);
         reset_partition(k);
       end
+      if (running && !mem[k].session_open) irq.stopped(k);
     end
     node_time[k] = latch;
   endfunction
@@ -1258,11 +1303,20 @@ class enf_model_world;
     endcase
   endfunction
 
+  // an open session runs on the lanes of its grant, clipped by the cap of that cycle
+  function void take_grants();
+    for (int k = 0; k < int'(node_count); k++) begin
+      if (irq.was_granted(k) && mem[k].session_open) mem[k].lanes_granted = irq.grant_lanes[k];
+    end
+  endfunction
+
   // scheduler request of the session that an MBIST packet opened at this latch
   function void irq_request(input int k, input longint latch);
     enf_mem_node node = mem[k];
+    longint lengths[$];
     if (!node.session_open || node.session_empty || node.session_start != latch) return;
-    irq.request_session(k, latch + 1, node.lanes_requested, irq_session_cycles(k));
+    foreach (node.outcome[i]) lengths.push_back(node.outcome[i].length);
+    irq.request_session(k, latch + 1, node.lanes_requested, irq_session_cycles(k), lengths);
   endfunction
 
   // Shortest time from a grant to its release: the lanes start two cycles after the grant, the
@@ -1291,11 +1345,13 @@ class enf_model_world;
     logic [8:0] flags;
     logic [8:0] flags_known;
     mem[k].advance(latch);
-    if (irq.request[k] != 0 && (!mem[k].session_open || mem[k].session_empty)) begin
+    if (irq.request[k] != 0 && irq.release_at[k] == Never &&
+        (!mem[k].session_open || mem[k].session_empty)) begin
       // a stop can come before the grant that the block gave, so the order is then open
       if (irq.grant[k] == 0 && irq.request_cycle[k] + 1 < latch) irq.pointer_known = 1'b0;
       irq.release_session(k);
-      irq.regrant(ctx.mem.bist_cap, ctx.fuse_open_until);
+      irq.regrant(ctx.mem, ctx.fuse_open_until);
+      take_grants();
     end
     status = mem[k].status_bits() | scan[k].status_bits();
     known = mem[k].status_care(latch) & scan[k].status_care(latch);
@@ -1922,10 +1978,28 @@ class enf_ref_model;
     if (ctx.fuse != null) ctx.fuse.refresh();
   endfunction
 
+  // Sessions that the test saw end in one poll. The granted ones are released first, so that a
+  // session granted after such a release takes its lanes from the cap of its own grant.
+  function void mem_sessions_end(input logic [MaxNodeCount-1:0] nodes);
+    logic [MaxNodeCount-1:0] left = nodes;
+    irq_sync();
+    while (left != '0) begin
+      int chosen = -1;
+      for (int k = 0; k < int'(node_count) && chosen < 0; k++) begin
+        if (left[k] && worlds[0].irq.was_granted(k)) chosen = k;
+      end
+      for (int k = 0; k < int'(node_count) && chosen < 0; k++) if (left[k]) chosen = k;
+      if (chosen < 0) break;
+      mem_session_end(chosen);
+      left[chosen] = 1'b0;
+    end
+  endfunction
+
   // scheduler and interrupt sources brought up to the inputs processed so far
   function void irq_sync();
     foreach (worlds[i]) begin
-      worlds[i].irq.advance(next_cycle + 2, ctx.mem.bist_cap, ctx.fuse_open_until);
+      worlds[i].irq.advance(next_cycle + 2, ctx.mem, ctx.fuse_open_until);
+      worlds[i].take_grants();
       for (int k = 0; k < int'(node_count); k++) worlds[i].irq_node(k, next_cycle + k + 2);
     end
   endfunction

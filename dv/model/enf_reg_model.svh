@@ -188,6 +188,13 @@ class enf_irq_model;
   longint      request_cycle[MaxNodeCount];
   longint      session_cycles[MaxNodeCount];
   int unsigned grant[MaxNodeCount];
+  longint      grant_cycle[MaxNodeCount];
+  bit          grant_exact[MaxNodeCount];
+  int unsigned grant_lanes[MaxNodeCount];
+  longint      release_at[MaxNodeCount];
+  longint      lengths[MaxNodeCount][$];
+  bit          late;
+  bit          unsure;
   longint      release_min[MaxNodeCount];
   int unsigned pointer;
   bit          pointer_known;
@@ -215,6 +222,11 @@ class enf_irq_model;
       request_cycle[k] = 0;
       session_cycles[k] = 0;
       grant[k] = 0;
+      grant_cycle[k] = 0;
+      grant_exact[k] = 1'b0;
+      grant_lanes[k] = 0;
+      release_at[k] = Never;
+      lengths[k].delete();
       release_min[k] = 0;
       node_status[k] = '0;
       node_level[k] = '0;
@@ -223,6 +235,8 @@ class enf_irq_model;
     end
     pointer = 0;
     pointer_known = 1'b1;
+    late = 1'b0;
+    unsure = 1'b0;
     sched_cycle = cycle;
     unblock_min = Never;
     held = 1'b0;
@@ -235,6 +249,12 @@ class enf_irq_model;
     other.request_cycle = request_cycle;
     other.session_cycles = session_cycles;
     other.grant = grant;
+    other.grant_cycle = grant_cycle;
+    other.grant_exact = grant_exact;
+    other.grant_lanes = grant_lanes;
+    other.release_at = release_at;
+    other.lengths = lengths;
+    other.unsure = unsure;
     other.release_min = release_min;
     other.pointer = pointer;
     other.pointer_known = pointer_known;
@@ -276,32 +296,72 @@ class enf_irq_model;
 
   // request of an accepted session with memories, raised two cycles after its trailer
   function void request_session(input int unsigned k, input longint cycle, input int unsigned lanes,
-                                input longint length);
+                                input longint length, input longint memory_lengths[$]);
     request[k] = lanes;
     request_cycle[k] = cycle;
     session_cycles[k] = length;
+    lengths[k] = memory_lengths;
+    release_at[k] = Never;
     grant[k] = 0;
+  endfunction
+
+  // The grant of a session whose grant cycle is known falls on its own. The lanes start two
+  // cycles after the grant, the request falls two cycles after the last done pulse, and the
+  // grant one cycle later.
+  function longint predicted_release(input int unsigned k, input longint cycle,
+                                     input int unsigned lanes);
+    enf_lane_plan plan = new();
+    int unsigned memories[$];
+    foreach (lengths[k][i]) memories.push_back(i);
+    plan.build(lanes, memories, lengths[k]);
+    return cycle + 2 + plan.last_done + 3;
+  endfunction
+
+  // the session of the last request has held a grant, which may have fallen since
+  function bit was_granted(input int unsigned k);
+    return grant[k] != 0 || (grant_lanes[k] != 0 && grant_cycle[k] > request_cycle[k]);
+  endfunction
+
+  // a stop that the model applies late leaves the following grants unsure until all is idle
+  function void stopped(input int unsigned k);
+    if (request[k] != 0) unsure = 1'b1;
+    release_at[k] = Never;
   endfunction
 
   // the request falls because the session ended or stopped
   function void release_session(input int unsigned k);
     bit granted = grant[k] != 0;
+    bit any = 1'b0;
     request[k] = 0;
     grant[k] = 0;
+    release_at[k] = Never;
     if (granted && sessions() == 0) bist_idle = 1'b1;
+    for (int unsigned n = 0; n < node_count; n++) any |= request[n] != 0;
+    if (!any) unsure = 1'b0;
+  endfunction
+
+  // grants that fall on their own by this cycle
+  function void release_due(input longint cycle);
+    for (int unsigned k = 0; k < node_count; k++) begin
+      if (grant[k] != 0 && release_at[k] <= cycle) release_session(k);
+    end
   endfunction
 
   // One decision of the scheduler in this cycle: returns 1 with a grant, else the next cycle in
   // which a decision can change.
-  function bit decide(input longint cycle, input int unsigned cap, input longint hold_until,
+  function bit decide(input longint cycle, input enf_mem_context mem, input longint hold_until,
                       output longint next_change);
-    int unsigned limit = cap == 0 ? 1 : cap;
+    int unsigned limit = mem.cap_at(cycle - 1);
     int unsigned chosen = 0;
     int unsigned count = 0;
     int unsigned lanes;
     longint latest = 0;
     bit found = 1'b0;
+    release_due(cycle);
     next_change = Never;
+    for (int unsigned k = 0; k < node_count; k++) begin
+      if (grant[k] != 0 && release_at[k] < next_change) next_change = release_at[k];
+    end
     for (int unsigned step = 0; step < node_count; step++) begin
       int unsigned k = (pointer + step) % node_count;
       if (candidate(k, cycle)) begin
@@ -319,8 +379,11 @@ class enf_irq_model;
     if (held || lanes_in_use() + lanes > limit) begin
       // the block may leave this state at the earliest release of a grant
       longint earliest = held ? cycle : Never;
+      if (held) unsure = 1'b1;
       for (int unsigned k = 0; k < node_count; k++) begin
-        if (grant[k] != 0 && release_min[k] < earliest) earliest = release_min[k];
+        if (grant[k] != 0 && release_at[k] == Never && release_min[k] < earliest) begin
+          earliest = release_min[k];
+        end
       end
       if (earliest < unblock_min) unblock_min = earliest;
       if (held && hold_until < next_change) next_change = hold_until;
@@ -328,30 +391,44 @@ class enf_irq_model;
     end
     if (count == 1) pointer_known = 1'b1;
     else if (latest >= unblock_min) pointer_known = 1'b0;
+
+    // the cycle of a grant is known while no earlier grant can have fallen unseen
+    grant_cycle[chosen] = cycle;
+    grant_exact[chosen] = !late && !unsure && pointer_known && cycle < release_bound();
     grant[chosen] = lanes;
+    grant_lanes[chosen] = lanes;
     release_min[chosen] = request_cycle[chosen] + 1 + session_cycles[chosen];
+    if (grant_exact[chosen]) begin
+      release_at[chosen]  = predicted_release(chosen, cycle, lanes);
+      release_min[chosen] = release_at[chosen];
+    end
     pointer = (chosen + 1) % node_count;
     unblock_min = Never;
     return 1'b1;
   endfunction
 
   // one grant a cycle, to the first requesting node at or after the pointer
-  function void advance(input longint horizon, input int unsigned cap, input longint hold_until);
+  function void advance(input longint horizon, input enf_mem_context mem,
+                        input longint hold_until);
     longint cycle = sched_cycle + 1;
     while (cycle <= horizon) begin
       longint next_change;
-      if (decide(cycle, cap, hold_until, next_change)) cycle++;
+      if (decide(cycle, mem, hold_until, next_change)) cycle++;
       else cycle = next_change;
     end
+    release_due(horizon);
     if (horizon > sched_cycle) sched_cycle = horizon;
     held = horizon < hold_until;
   endfunction
 
   // Grants that follow a release that the model learns late, given one after another as the
   // block gives them one a cycle, before any later request is seen.
-  function void regrant(input int unsigned cap, input longint hold_until);
+  function void regrant(input enf_mem_context mem, input longint hold_until);
     longint next_change;
-    while (decide(sched_cycle + 1, cap, hold_until, next_change)) ;
+    release_due(sched_cycle);
+    late = 1'b1;
+    while (decide(sched_cycle + 1, mem, hold_until, next_change)) ;
+    late = 1'b0;
     held = sched_cycle < hold_until;
   endfunction
 
@@ -359,7 +436,9 @@ class enf_irq_model;
   function longint release_bound();
     longint earliest = Never;
     for (int unsigned k = 0; k < node_count; k++) begin
-      if (grant[k] != 0 && release_min[k] < earliest) earliest = release_min[k];
+      if (grant[k] != 0 && release_at[k] == Never && release_min[k] < earliest) begin
+        earliest = release_min[k];
+      end
     end
     return earliest;
   endfunction

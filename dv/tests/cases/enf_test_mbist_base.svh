@@ -151,7 +151,8 @@ virtual class enf_test_mbist_base extends enf_test;
   task predict();
     register_launches();
     schedule.run();
-    // the grant that each session took, which is none for a node stopped while it waited
+    // The model cannot know the grant of a session stopped before its end, which is none for a
+    // node stopped while it waited, so the stopped sessions take the grant from the schedule.
     foreach (launches[i]) begin
       for (int k = 0; k < int'(env.node_count); k++) begin
         int unsigned granted;
@@ -160,7 +161,7 @@ virtual class enf_test_mbist_base extends enf_test;
         if (!schedule.grant_cycle.exists(k) && !schedule.stop_cycle.exists(k)) continue;
         foreach (env.model.worlds[w]) begin
           enf_mem_node state = env.model.worlds[w].mem[k];
-          if (state.session_open || state.indeterminate) state.lanes_granted = granted;
+          if (state.indeterminate) state.lanes_granted = granted;
         end
       end
     end
@@ -316,7 +317,7 @@ virtual class enf_test_mbist_base extends enf_test;
     check(result.completed && !result.slverr, "BIST_CAP write");
     cap_edge = longint'(result.complete_edge);
     schedule.set_cap(cap_edge, cap);
-    env.model.ctx.mem.bist_cap = cap == 0 ? 1 : cap;
+    env.model.ctx.mem.set_cap(cap_edge, cap);
   endtask
 
   function void action(input int node, input int code);
@@ -340,20 +341,21 @@ virtual class enf_test_mbist_base extends enf_test;
       end
     end
     for (int poll = 0; poll < int'(poll_limit) && open_sessions != '0; poll++) begin
+      logic [MaxNodeCount-1:0] ended;
       enf_packet frame = env.status_packet(DEST_BROADCAST, 0, 0, 1'b0);
       enf_tp_mark mark = env.send(frame, 2);
       enf_out_packet out;
       env.settle();
       out = returned(mark, frame, {what, ": session poll"});
       if (out == null) break;
+      ended = '0;
       for (int k = 0; k < int'(env.node_count); k++) begin
         enf_word_t word = page_word(out, k + 1);
         if (!open_sessions[k]) continue;
-        if (word[31:24] == StatusMarker && !word[16] && word[17]) begin
-          env.model.mem_session_end(k);
-          open_sessions[k] = 1'b0;
-        end
+        if (word[31:24] == StatusMarker && !word[16] && word[17]) ended[k] = 1'b1;
       end
+      env.model.mem_sessions_end(ended);
+      open_sessions &= ~ended;
       if (open_sessions != '0 && poll % 20 == 19) begin
         string text = "";
         for (int k = 0; k < int'(env.node_count); k++) begin

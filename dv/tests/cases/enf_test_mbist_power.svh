@@ -191,6 +191,33 @@ class enf_test_mbist_power extends enf_test_mbist_base;
             "disable while waiting for a grant: BIST_STATUS %h", result.rdata));
     end
 
+    // a disable after the last done pulse stops nothing and records no error
+    env.begin_case("disable after the last done pulse");
+    tested_before = seen(Node, 4, 3);
+    start_mbist(Node, 32'h1, setup);
+    predict();
+    begin
+      longint last_done = schedule.fall_cycle[Node] - 2;
+      while (cycle_count < last_done + 4) @(negedge env.vif.clk);
+    end
+    env.driver.push_enable(Node, 1'b0);
+    env.driver.push_idle(20);
+    env.driver.push_enable(Node, 1'b1);
+    env.driver.push_idle(20);
+    wait_sessions("disable after the last done pulse");
+    dump_state(1 << Node, "disable after the last done pulse");
+    check_trace("disable after the last done pulse");
+    check(seen(Node, 4, 1) [23:16] == 8'd2 && seen(Node, 4, 1) [7:6] == 2'b10 && seen(Node, 4, 3
+          ) == (tested_before | 32'h1), $sformatf(
+          "disable after the last done pulse: MBIST state %h tested %h",
+          seen(
+              Node, 4, 1
+          ),
+          seen(
+              Node, 4, 3
+          )
+          ));
+
     // a final power cycle leaves a state that the model knows exactly
     env.begin_case("final power cycle");
     power_cycle(Node, 20);

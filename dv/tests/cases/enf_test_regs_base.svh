@@ -66,7 +66,7 @@ virtual class enf_test_ctrl extends enf_test;
       model_sync();
       env.model.bist_idle_clear();
     end
-    if (addr == 16'h050) env.model.ctx.mem.bist_cap = data[8:0] == '0 ? 1 : int'(data[8:0]);
+    if (addr == 16'h050) env.model.ctx.mem.set_cap(longint'(result.complete_edge), data[8:0]);
     if (addr[15] && addr[8:2] == 7'd2 && int'(addr[14:9]) < int'(env.node_count) &&
         !result.slverr) begin
       model_sync();

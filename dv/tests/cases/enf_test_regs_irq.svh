@@ -450,6 +450,26 @@ class enf_test_regs_irq extends enf_test_fuse;
     end
   endtask
 
+  // BIST_STATUS in full at every read while the capped sessions hand their lanes on
+  task status_throughout(input string what);
+    enf_apb_result result;
+    enf_word_t expected;
+    enf_word_t care;
+    int unsigned reads = 0;
+    do begin
+      repeat (29) @(negedge env.vif.clk);
+      env.apb.transfer(1'b0, 16'h0054, '0, result);
+      model_sync();
+      env.model.bist_status_at(longint'(result.complete_edge) - 1, expected, care);
+      check(result.completed && care == '1 && result.rdata == expected, $sformatf(
+            "%s: BIST_STATUS read in cycle %0d gives %08h, the model %08h (care %08h)", what,
+            result.complete_edge - 1, result.rdata, expected, care));
+      if (care == '1 && (expected[15:9] != '0 || expected[16])) sched_reads_exact++;
+      reads++;
+    end while (result.rdata[16:0] != '0 && reads < 4000);
+    note($sformatf("%s: %0d BIST_STATUS reads until the last grant fell", what, reads));
+  endtask
+
   // unicast sessions move the pointer past their node, a capped broadcast past the last node
   task scheduler();
     enf_word_t status;
@@ -472,6 +492,7 @@ class enf_test_regs_irq extends enf_test_fuse;
     repeat (20) @(negedge env.vif.clk);
     expect_sched(4, 1, 1'b1, 1, "capped broadcast, first grant");
     expect_bist_status("capped broadcast, first grant");
+    status_throughout("capped broadcast");
     wait_sessions((1 << TestedNodes) - 1);
     irq_state("capped broadcast ended");
     read_reg(16'h054, status, slverr);

@@ -165,10 +165,6 @@ class enf_test_repair_state extends enf_test_fuse_repair;
     env.driver.push_power(node, 1'b1);
     env.driver.push_idle(30);
     env.driver.wait_idle();
-
-    // The model resets a partition when the next ring word passes the node, so a frame is sent
-    // before the registers are read.
-    void'(env.send(env.status_packet(DEST_UNICAST, node, 0, 1'b0), 2));
     env.settle();
     node_lost[node] = 1'b1;
     node_irq_seen[node][8] = 1'b1;
