@@ -256,21 +256,20 @@ the configuration-commit change and on two cores of a shared machine, printed:
 - The egress credit loop is proved with a one-stage ring only, and the return of every credit
   within `NODE_COUNT`+103 cycles is checked in simulation, not proved. The TAP bridge FIFO is
   proved at four words with synchronizers that capture settled values.
-- The reference model resets a powered-off partition only when the next ring word passes that
-  node, so register reads in between would see stale status bits 17 and 18. The tests send a
-  status frame after each power cycle.
 - A pattern whose unload was carried by a STREAM that the ingress refused is named in no node
   list. The next STREAM reports the lost pattern unobserved, and the one before it shows only in
   the ingress header-error count and last-error header (`top_scan_lost_both`), so the tester must
   take it as lost from the refused STREAM.
-- While MBIST sessions run, `BIST_STATUS` is compared in full only until the first cycle in
-  which a granted session could have released its grant, because the model learns that a
-  session ended only when the test sees it end. After that only the scheduler pointer is
-  compared, and a session stopped by a disable before its grant leaves the pointer unchecked.
-- The memory model takes a session's lanes from the cap in force when the session is accepted,
-  so a test that changes the cap while sessions wait sets the lanes itself, and it takes a
-  disable that comes after the last memory's end, before the test reads the node, as a stop.
-  The tests avoid that timing.
+- While MBIST sessions run, `BIST_STATUS` is compared in full as long as the model knows the
+  cycle of every grant. After a session is stopped, or after a repair command has held the
+  grants, grants have no known cycle until the scheduler is idle again. Meanwhile only the
+  scheduler pointer is compared, and a session stopped by a disable before its grant leaves the
+  pointer unchecked.
+- The memory model takes a disable that comes after the last memory's end, before the test
+  reads the node, as a stop. The model's rule for that case does not take effect, so
+  `top_mbist_power` checks the design's MBIST state there against values written into the test
+  from the specification, not against the model, and the test sets the lanes of a stopped
+  session from its own schedule.
 - The BIRA's failed-spare rule and its checker assume two spares of each kind.
 - In simulation a reset net that starts low has no falling edge, so its flops reset only at their
   first clock edge. The testbench clocks the TAP three times with both resets low at power-up,
