@@ -174,7 +174,7 @@ Known issues). The best figures so far:
 
 | Piece | Cells (synthesis) | State | Best figures |
 | --- | --- | --- | --- |
-| head | 37,820, 5,642 um2 | detailed routing not finished | after global route, worst setup slack +197 ps and worst hold slack +27.9 ps over both corners, 51,417 instances after the clock tree |
+| head | 37,820, 5,642 um2 | detailed routing stopped in its second iteration | after global route, worst setup slack +197 ps and worst hold slack +27.9 ps over both corners, 51,417 instances after the clock tree; the router left 10,096 violations after its first iteration and 6,919 at 70 % of its second, after 1 hour 40 minutes on four cores |
 | aon | 8,845, 1,240 um2 | stopped in the repair after the clock tree, twice | hold -21 ps after 17,143 hold buffers |
 | scan, mbist, bira, store | about 25,000, 37,000, 13,600 and 28,000 | not run | |
 
@@ -200,8 +200,8 @@ the configuration-commit change and on two cores of a shared machine, printed:
   time. `make test` runs the same example configuration at 64 nodes for a few patterns
   (`top_scan_example`) and checks its results, but does not print the payload fraction.
 - No layout piece has been routed to the end, so no piece shows the release figures (every net
-  routed, no DRC violation, no negative slack at WC and BC). The head stopped in detailed
-  routing. The always-on node piece misses hold by 21 ps after two attempts: its minimum input
+  routed, no DRC violation, no negative slack at WC and BC). The head's detailed routing was
+  stopped in its second iteration with 6,919 violations left, to free the machine for the tests. The always-on node piece misses hold by 21 ps after two attempts: its minimum input
   delay of 50 ps is taken against the ideal clock, while the piece's own clock tree arrives about
   270 ps later at BC, so every register fed from a port needs about 220 ps of delay cells, more
   than the repair's buffer limit allows. The scan, memory-test, BIRA and result-store pieces have
