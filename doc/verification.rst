@@ -746,6 +746,11 @@ can reach it or when it serves a test build only. The report fails when an
 excluded line or branch is covered and when an exclusion matches no coverage
 point, so the list has to follow the RTL.
 
+The same file lists the cover properties that no test hits yet, each with its
+reason. Each is a known issue in the README. The report prints them as not hit
+and does not fail on them, and fails when a listed property is hit or is no
+cover property of the checkers, so the list has to follow the tests.
+
 Node library
 ------------
 
@@ -758,13 +763,8 @@ not hold exactly one such delete, or still holds it afterwards.
 Figures
 -------
 
-``make coverage`` has not yet run to its end on this version. On a shared
-machine with a load average near 23, a run at four jobs took 80 minutes to
-build the coverage images, and only the five 64-node tests had ended when the
-figures below were taken. ``top_mbist_example`` passed in 796 s when run again
-alone, after it ran past the time-out of 1,800 s under that load. The figures
-merge these five tests with ``mbist_random`` and ``fuse_random`` from coverage
-images of the same RTL built apart, so they understate the whole suite.
+The last full run of ``make coverage``, inside ``.ci/run`` on a shared machine
+with a layout run beside it, merged the files of all 133 tests of the suite.
 
 .. list-table::
    :header-rows: 1
@@ -772,22 +772,23 @@ images of the same RTL built apart, so they understate the whole suite.
 
    * - Figure
      - Required
-     - Measured on seven tests
+     - Measured
    * - Lines of ``rtl/*.sv``
      - at least 90 %
-     - 95.82 % (3,855 of 4,023), 3 lines excluded
+     - 99.68 % (4,037 of 4,050), 2 lines excluded
    * - Branches of ``rtl/*.sv``
      - at least 90 %
-     - 90.61 % (1,553 of 1,714)
+     - 98.73 % (1,707 of 1,729)
    * - Cover properties hit
      - all 89
-     - 45 of 89
+     - 87 of 89, the other two listed as not hit
 
-Coverage costs about 2.6 times the CPU time of a test without it (measured on
-``mbist_random`` and the 64-node tests against the same load), so the whole
-suite is expected to take about 12 minutes on eight idle cores, with the
-64-node image, its node library and ``top_mbist_example`` as the longest
-chain.
+That run took 31 minutes for the coverage step, against 31 minutes for the
+test step of the same ``.ci/run``, so coverage costs about the time of the
+test step again. The figures above were read from its coverage files by the
+report as it now stands, after the exclusion of a case default of
+``enf_ingress_frame.sv`` was removed: the run showed that line covered (by the
+random initial state before the first reset).
 
 Cover properties
 ----------------

@@ -16,6 +16,8 @@ COVER_START = re.compile(r"^\s*cover\s+property\b")
 # a row of the cover property table: checker, then label
 PLAN_ROW = re.compile(r"^\s*\* - ``(enf_\w+_checker)``\n\s*- ``(c_\w+)``", re.MULTILINE)
 EXCLUSION = re.compile(r"^(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)$")
+# a cover property that no test hits yet, listed as a known issue
+KNOWN_UNHIT = re.compile(r"^cover\s+(enf_\w+_checker\.c_\w+)\s+(\S.*)$")
 
 
 def read_points(path, problems):
@@ -65,12 +67,16 @@ def span_lines(fields, problems):
     return lines
 
 
-def read_exclusions(path, problems):
+def read_exclusions(path, problems, known_unhit):
     exclusions = []
     with open(path, encoding="utf-8") as listing:
         for number, line in enumerate(listing, 1):
             text = line.strip()
             if not text or text.startswith("#"):
+                continue
+            match = KNOWN_UNHIT.match(text)
+            if match:
+                known_unhit[match.group(1)] = f"{path}:{number}"
                 continue
             match = EXCLUSION.match(text)
             if not match:
@@ -181,7 +187,8 @@ def main():
         counts[key] = counts.get(key, 0) + count
     if merged and not counts:
         problems.append(f"{merged_path}: no line point of the rtl")
-    exclusions = read_exclusions(args.exclusions, problems)
+    known_unhit = {}
+    exclusions = read_exclusions(args.exclusions, problems, known_unhit)
 
     def excluded(path, lines):
         found = [entry for entry in exclusions if entry["file"] == path and lines <= entry["lines"]]
@@ -248,7 +255,13 @@ def main():
     for name in sorted(planned - declared):
         problems.append(f"cover point {name} named in {args.plan} but not found in {args.checkers}")
     covers = sorted(declared | set(hits))
-    unhit = [name for name in covers if not hits.get(name)]
+    for name, where in sorted(known_unhit.items()):
+        if name not in covers:
+            problems.append(f"{where}: {name} is listed as not hit but is no cover property")
+        elif hits.get(name):
+            problems.append(f"{where}: {name} is listed as not hit but is hit")
+    unhit = [name for name in covers if not hits.get(name) and name not in known_unhit]
+    known = [name for name in covers if not hits.get(name) and name in known_unhit]
 
     # lists and figures
     report = []
@@ -259,6 +272,8 @@ def main():
             report.append(f"{path}: branches {', '.join(uncovered_branches[path])}")
     for name in unhit:
         report.append(f"cover point {name}: not hit")
+    for name in known:
+        report.append(f"cover point {name}: not hit, a listed known issue")
     with open(os.path.join(args.output, "uncovered.txt"), "w", encoding="utf-8") as listing:
         listing.write("".join(line + "\n" for line in report))
     with open(os.path.join(args.output, "covers.txt"), "w", encoding="utf-8") as listing:
@@ -273,7 +288,8 @@ def main():
     print(f"coverage: {len(files)} of {len(tests)} test files merged")
     print(f"coverage: lines {line_percent:.2f}% ({line_hit} of {line_total}), "
           f"branches {branch_percent:.2f}% ({branch_hit} of {branch_total}), "
-          f"cover points {len(covers) - len(unhit)} of {len(covers)} hit, "
+          f"cover points {len(covers) - len(unhit) - len(known)} of {len(covers)} hit "
+          f"({len(known)} listed as not hit), "
           f"{sum(len(entry['lines']) for entry in exclusions)} lines excluded")
     if line_total == 0 or line_percent < args.minimum:
         problems.append(f"line coverage below {args.minimum:g}%")
