@@ -787,8 +787,8 @@ That run took 31 minutes for the coverage step, against 31 minutes for the
 test step of the same ``.ci/run``, so coverage costs about the time of the
 test step again. The figures above were read from its coverage files by the
 report as it now stands, after the exclusion of a case default of
-``enf_ingress_frame.sv`` was removed: the run showed that line covered (by the
-random initial state before the first reset).
+``enf_ingress_frame.sv`` was removed: the run showed that line covered, most
+likely by the random initial state before the first reset.
 
 Cover properties
 ----------------
