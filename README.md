@@ -211,6 +211,12 @@ the configuration-commit change and on two cores of a shared machine, printed:
 - The gate-level check runs one test (`top_unicast`) at one node. The bound checkers are left
   out, because the netlist no longer has the modules they bind to, the hop monitors sit on flops
   found by name, and a test that forces the node enable vector fails on the netlist.
+- Two cover properties are hit by no test and are listed as such in
+  `dv/coverage/exclusions.txt`: `c_overflow_at_start` of the repair command queue (a repair
+  command that meets a full queue in the cycle in which the oldest command starts) and `c_wait`
+  of the fuse load (a fuse read that waits for the fuse controller, which the load may never
+  cause). The repair command queue's overflow in that cycle is proved by `make formal`, but no
+  simulation reaches it.
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
   design needs about 18 GB in Yosys.
 - The top-level images and the node, node-register and scan-host testbenches simulate the
