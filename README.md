@@ -118,6 +118,12 @@ against a stall limit of 1,024 with no abort, at eight nodes (`top_axis_throughp
 nodes, where 972 words return in 972 cycles with at most 71 words in flight and no credit stall
 (`top_axis_throughput_64`), both in `make test`.
 
+`make coverage` over the whole suite (133 tests, all four shipped builds and `top_small`
+merged) measured 99.68 % of the lines (4,037 of 4,050, 2 excluded) and 98.73 % of the branches
+(1,707 of 1,729) of the shipped RTL, against 90 % required, and 87 of the 89 cover properties of
+the bound checkers hit. The other two are listed in `dv/coverage/exclusions.txt` as not hit (see
+Known issues).
+
 A clean clone of this version passed `.ci/run` with an empty home folder on an otherwise idle
 8-core machine in 8.2 minutes. Lint, elab and test under one make took 354 s from their common
 start (lint ended at 69 s and elab at 65 s; 122 passed, 0 failed, one known failure), then the
