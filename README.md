@@ -124,14 +124,18 @@ merged) measured 99.68 % of the lines (4,037 of 4,050, 2 excluded) and 98.73 % o
 the bound checkers hit. The other two are listed in `dv/coverage/exclusions.txt` as not hit (see
 Known issues).
 
-A clean clone of this version passed `.ci/run` with an empty home folder on an otherwise idle
-8-core machine in 8.2 minutes. Lint, elab and test under one make took 354 s from their common
-start (lint ended at 69 s and elab at 65 s; 122 passed, 0 failed, one known failure), then the
-mutants 127 s (27 killed, 1 proved equivalent, 2 waived) and `make formal` 9 s (11 tasks). The
-top-level images are verilated into a few grouped C++ files each, because every generated file
-loads the precompiled header of the whole model before it compiles, and the 64-node image and
-the node libraries are built before the other images so that the 64-node tests run beside those
-builds. An earlier `.ci/run` with the same build order, pinned to two cores, took about 33 minutes.
+A clean clone of this version passed `.ci/run` with an empty home folder in 47 minutes on an
+8-core machine that ran nothing else for most of the run. Lint, elab and test under one make took
+944 s from their common start (lint ended at 151 s and elab at 138 s; 133 passed, 0 failed, no
+known failure), then the mutants 280 s (27 killed, 1 proved equivalent, 2 waived), `make formal`
+92 s (17 tasks) and `make coverage` 1,513 s. This misses the aims of ten minutes for lint, elab
+and test and half an hour in all (see Known issues). The machine is slower than the one on
+which the previous version took 8.2 minutes for lint, elab, test, mutants and formal: the
+previous version's 64-node image ran `top_scan_example` here in 218 s, beside a coverage run,
+against 61 s there, and this version's image ran it in 202 s beside it. The top-level images are verilated into a few grouped C++ files each, because every
+generated file loads the precompiled header of the whole model before it compiles, and the
+64-node image and the node libraries are built before the other images so that the 64-node tests
+run beside those builds.
 
 ### Synthesis
 
@@ -223,6 +227,11 @@ the configuration-commit change and on two cores of a shared machine, printed:
   of the fuse load (a fuse read that waits for the fuse controller, which the load may never
   cause). The repair command queue's overflow in that cycle is proved by `make formal`, but no
   simulation reaches it.
+- `.ci/run` took 47 minutes on the machine of the last measurement, against the aims of ten
+  minutes for lint, elab and test (944 s there) and half an hour in all. `make coverage` runs
+  the whole suite again with coverage, which cost 1,513 s, about one and a half times the test
+  step, and the 64-node `top_mbist_example` with coverage is its longest chain. The run has not
+  been timed on the machine of the earlier 8.2-minute figure.
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
   design needs about 18 GB in Yosys.
 - The top-level images and the node, node-register and scan-host testbenches simulate the
