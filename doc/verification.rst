@@ -763,8 +763,8 @@ not hold exactly one such delete, or still holds it afterwards.
 Figures
 -------
 
-The last full run of ``make coverage``, inside ``.ci/run`` on a shared machine
-with a layout run beside it, merged the files of all 133 tests of the suite.
+The last full run of ``make coverage``, inside ``.ci/run`` on an 8-core machine,
+merged the files of all 133 tests of the suite.
 
 .. list-table::
    :header-rows: 1
@@ -783,12 +783,11 @@ with a layout run beside it, merged the files of all 133 tests of the suite.
      - all 89
      - 87 of 89, the other two listed as not hit
 
-That run took 31 minutes for the coverage step, against 31 minutes for the
-test step of the same ``.ci/run``, so coverage costs about the time of the
-test step again. The figures above were read from its coverage files by the
-report as it now stands, after the exclusion of a case default of
-``enf_ingress_frame.sv`` was removed: the run showed that line covered, most
-likely by the random initial state before the first reset.
+That run took 1,513 s for the coverage step, against 944 s for lint, elab and
+test in the same ``.ci/run``, so coverage costs about one and a half times the
+test step. An earlier run showed a case default of ``enf_ingress_frame.sv``
+covered, most likely by the random initial state before the first reset, so
+its exclusion was removed.
 
 Cover properties
 ----------------
