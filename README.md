@@ -211,10 +211,12 @@ the configuration-commit change and on two cores of a shared machine, printed:
   (`top_scan_example`) and checks its results, but does not print the payload fraction.
 - No layout piece has been routed to the end, so no piece shows the release figures (every net
   routed, no DRC violation, no negative slack at WC and BC). The head's detailed routing was
-  stopped in its second iteration with 6,919 violations left, to free the machine for the tests. The always-on node piece misses hold by 21 ps after two attempts: its minimum input
-  delay of 50 ps is taken against the ideal clock, while the piece's own clock tree arrives about
-  270 ps later at BC, so every register fed from a port needs about 220 ps of delay cells, more
-  than the repair's buffer limit allows. The scan, memory-test, BIRA and result-store pieces have
+  stopped in its second iteration with 6,919 violations left, to free the machine for the
+  tests. The always-on node piece misses hold by 21 ps after two attempts: its minimum input
+  delay of 50 ps is taken against the ideal clock, while the piece's own clock tree arrives
+  about 270 ps later at BC, so every register fed from a port needs about 220 ps of delay
+  cells, more than the repair's buffer limit allows. The port budget has to say how the
+  minimum delay accounts for clock insertion before the node pieces can meet hold. The scan, memory-test, BIRA and result-store pieces have
   not been run, and the glue logic of `enf_node` itself (about 4,000 cells) is in no piece.
 - `make gates` has not been run since the head and tail units moved into `enf_head`. Its ring
   probes now take the head's path, which has been read but not run.
