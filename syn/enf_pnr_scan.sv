@@ -44,6 +44,9 @@ module enf_pnr_scan
     output enf_scan_log_entry_t [  ScanLogDepth-1:0] scan_status_log
 );
 
+  enf_cfg_t cfg_header_config;
+  logic     cfg_header_valid;
+
   // node configuration
   enf_node_cfg #(
       .ENABLE_COMPARE(ENABLE_COMPARE)
@@ -58,6 +61,8 @@ module enf_pnr_scan
       .cfg_status_config(cfg_status_config),
       .cfg_status_valid (cfg_status_valid),
       .cfg_status_error (cfg_status_error),
+      .cfg_header_config(cfg_header_config),
+      .cfg_header_valid (cfg_header_valid),
       .cfg_router_groups(cfg_router_groups)
   );
 
@@ -71,6 +76,8 @@ module enf_pnr_scan
       .router_scan_enabled     (router_status_enabled),
       .cfg_scan_config         (cfg_status_config),
       .cfg_scan_valid          (cfg_status_valid),
+      .cfg_scan_header_config  (cfg_header_config),
+      .cfg_scan_header_valid   (cfg_header_valid),
       .mbist_scan_busy         (mbist_scan_busy),
       .repair_scan_clear       (action_results_clear),
       .scan_mbist_busy         (scan_mbist_busy),

@@ -21,11 +21,22 @@ for name in ${PIECES:-$(sed 's/:[a-z_]*//g' <<< "$all_pieces")}; do
   entries+=("$entry")
 done
 
+# the wrappers repeat part of the node's wiring, so each piece is read with every warning as an
+# error first, and a port that the node connects and a wrapper misses stops it
+lint_piece() {
+  (cd "$here/.." && slang -q -Werror --top "$1" -f rtl/enf_rtl.f -f rtl/enf_macros.f syn/enf_pnr_*.sv)
+}
+
 for entry in "${entries[@]}"; do
   piece=${entry%%:*}
   top=${entry#*:}
   mkdir -p "$work/$piece"
   echo "pnr: $piece ($top)"
+  if ! lint_piece "$top" > "$work/$piece/lint.log" 2>&1; then
+    head -n 20 "$work/$piece/lint.log"
+    echo "pnr: $piece FAILED in slang, log in $work/$piece/lint.log"
+    continue
+  fi
   if ! make -f "$flow/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work/$piece" SYN_TOP="$top" \
     NUM_CORES="${NUM_CORES:-4}" "$work/$piece/logs/asap7/enf/$top/6_report.log" \
     > "$work/$piece/flow.log" 2>&1; then
