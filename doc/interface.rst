@@ -405,14 +405,20 @@ several ports present a word in one cycle, the fixed priority is test port,
 then TAP bridge, then AXI4-Stream. While the ownership lock is set (register
 ``CONTROL``), only the locked port can be granted, and a lock to owner 0 lets
 no port be granted. A change of the lock does not take the ring from the
-present owner and applies from the next grant.
+present owner and applies from the next grant. A ``CONTROL`` write that
+completes at edge w is in force from cycle w, so a word that a port presents in
+cycle w or later is granted under the new lock, and the first word that it
+decides transfers at edge w+1.
 
 The owner keeps the ring until its source has been idle outside a packet for
 ``RELEASE_TIME`` cycles (a value of 0 acts as 1). The ring has no owner from
 the next cycle. A source is idle in a cycle when it offers nothing, which means
 ``tp_in_valid`` low, a TAP bridge word with ``valid`` low or ``axis_in_tvalid``
 low. A cycle in which the ingress holds ``axis_in_tready`` low while
-``axis_in_tvalid`` is high is never idle.
+``axis_in_tvalid`` is high is never idle. A ``RELEASE_TIME`` write that
+completes at edge w is compared from cycle w. The idle cycles counted before w
+are kept, so when the run of idle cycles up to and including cycle w already
+reaches the new value, the ring has no owner from cycle w+1.
 
 Inside a packet, a source that has been idle for ``STALL_LIMIT`` consecutive
 cycles has its packet closed early (error 7). A value of 0 disables the limit.
@@ -442,7 +448,17 @@ except that a word of a packet whose header has the return flag set waits while
 the ingress holds no egress credit. The ingress holds 96 credits after reset,
 spends one for every word of a returning AXI4-Stream packet that it admits
 (header, payload and trailer) and regains one for every word that transfers on
-``axis_out``. Words discarded after an error need no credit.
+``axis_out``. A credit whose pulse comes in cycle e can be spent from cycle e+1.
+Words discarded after an error need no credit.
+
+A trailer that the ingress makes itself also spends a credit when it closes a
+returning AXI4-Stream packet, because it leaves on ``axis_out`` like any other
+trailer. Only the stall trailer (error 7) is such a case. An abort (error 9)
+closes TAP bridge packets only, and the trailer of error 8 is the word with
+``axis_in_tlast`` high, which transfers and spends its credit as a word. When
+the stall limit completes in a cycle in which the ingress holds no credit, the
+ingress holds ``axis_in_tready`` low and places the trailer in the first cycle
+in which it holds a credit.
 
 The port has no register slice. ``axis_in_tready`` depends combinationally on
 ``axis_in_tvalid``, because a port with no owner is granted in the cycle of its
@@ -477,8 +493,9 @@ early (error 7, 8 or 9), the ingress closes it with a trailer whose
 ``axis_in_tlast`` high becomes that trailer. A header that carries
 ``axis_in_tlast`` never enters the ring, whatever its length, and is counted as
 error 8 with that header. For error 7 the trailer takes the place of the idle
-word that completes the limit, and for error 9 the place of the cycle in which
-the abort is seen.
+word that completes the limit, or comes later in a returning AXI4-Stream packet
+while the ingress holds no credit (see AXI4-Stream ingress). For error 9 it
+takes the place of the cycle in which the abort is seen.
 After error 7 the remaining
 words of an AXI4-Stream packet are discarded through the word with
 ``axis_in_tlast`` high, and those of a TAP packet through the word with
@@ -1345,7 +1362,12 @@ of the next.
 
 A memory test runs the algorithm once for each selected background, in order of
 increasing background bit. Each element visits every address in the element's
-direction and applies its operations to that address in order. The engine
+direction and applies its operations to that address in order. A memory of 2^a
+words (descriptor field ``addr_bits``) tested with b backgrounds therefore has
+``T = b × 2^a × p`` operations, where p is the number of operations of all
+elements together: 10 for March C-, 5 for MATS+ and the sum of the operation
+counts for a programmed algorithm. The data width, the column mux and the
+``two_port`` field do not change T. The engine
 starts one operation a cycle on both single- and two-port memories and never
 raises ``rd_en`` and ``wr_en`` in the same cycle. It does not read the
 ``two_port`` field. Reads use ``rd_en`` and ``rd_addr`` and writes use
@@ -1420,9 +1442,10 @@ cycle, which frees its lanes. A node raises a new request only while its grant
 is 0.
 
 The session ends when the BIRA of every lane has stored its last result. The
-engine reads the BIRAs from three cycles after the last done pulse, so
-``mbist_busy`` falls and ``mbist_done`` is set four or more cycles after that
-done pulse.
+engine reads the BIRAs from three cycles after the last done pulse. With that
+pulse in cycle d, ``mbist_busy`` is high up to cycle d+6 and falls, with
+``mbist_done`` set, in cycle d+7. In a build without the BIRA there is nothing
+to wait for, and both change in cycle d+4.
 
 The scheduler keeps a round-robin pointer to a node. In each cycle it looks at
 the first node at or after the pointer, in ring order with wrap-around, that
@@ -1459,6 +1482,105 @@ accepting trailer, which is its one cycle with ``mbist_busy`` high. A disable
 that the engine first sees in that cycle stops it with command error 7, and the
 stopped session then stays in progress for two more cycles before
 ``mbist_done`` is set.
+
+Session timing
+--------------
+
+Every step of a session has a fixed latency, so its length follows from its
+memories, its algorithm and the cycle of its grant. In the table, cycle a holds
+the accepting trailer, cycle g is the first cycle in which the node holds its
+grant, and cycle d holds the last done pulse of the session. The cycles of each
+memory's operations, records and done pulse are given in Test sequence and in
+Collar and memory fail log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Event
+   * - a+2
+     - The request rises, and ``waiting`` is set in ``BIST_STATUS``.
+   * - g
+     - The grant appears, a+3 at the earliest. ``BIST_STATUS`` shows the
+       added lanes in use, the added session and the moved pointer.
+   * - g+2
+     - Lanes 0 to G-1 start their first memories, for G granted lanes.
+   * - d+2
+     - The request falls.
+   * - d+3
+     - The grant is 0. ``BIST_STATUS`` no longer counts the session or its
+       lanes, and the BIST idle pulse comes when no other node holds a grant.
+   * - d+4
+     - Another node can hold the freed lanes.
+   * - d+7
+     - ``mbist_busy`` falls and ``mbist_done`` is set (d+4 without the BIRA).
+
+A lane that starts n memories of T1 to Tn operations in cycle g+2 runs them
+back to back and gives its last done pulse in cycle
+``g + 1 + (T1 + 9) + ... + (Tn + 9)``. A lane whose done pulse comes in cycle x
+takes the lowest untested selected memory and starts it in cycle x+1, and lanes
+whose done pulses come in the same cycle take theirs in lane order. When M
+selected memories of T operations each share G lanes, the last done pulse is in
+cycle ``d = g + 1 + ceil(M / G) × (T + 9)``. A session that is alone at the
+scheduler has its grant in cycle a+3 and is in progress from cycle a up to
+cycle ``a + 10 + ceil(M / G) × (T + 9)``. A lane that has no memory left stays
+counted in use until the grant drops, so the scheduler gets the lanes of a
+session back together.
+
+For example, a node accepts in cycle 1000 an MBIST packet that selects memories
+0 to 2 with March C-, the solid and checkerboard backgrounds and 2 lanes.
+Memory 0 has 64 words of 32 bits on one port, memory 1 has 16 words of 8 bits
+on two ports and memory 2 has 32 words of 16 bits on one port, so T is 1,280,
+320 and 640. The cap is at least 2, and no other session and no repair command
+is present.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Event
+   * - 1002
+     - Request of 2 lanes.
+   * - 1003
+     - Grant of 2 lanes.
+   * - 1005
+     - Lane 0 starts memory 0 and lane 1 starts memory 1.
+   * - 1008
+     - First operations of memories 0 and 1.
+   * - 1333
+     - Done pulse of memory 1.
+   * - 1334
+     - Lane 1 starts memory 2. Its operations follow in cycles 1337 to 1976.
+   * - 1982
+     - Done pulse of memory 2.
+   * - 2293
+     - Done pulse of memory 0, the last of the session.
+   * - 2295
+     - The request falls.
+   * - 2296
+     - The grant is 0, ``BIST_STATUS`` shows 2 lanes and 1 session fewer, and
+       the BIST idle pulse comes.
+   * - 2297
+     - Another node can hold the lanes.
+   * - 2300
+     - ``mbist_busy`` falls and ``mbist_done`` is set.
+   * - 2304
+     - A waiting repair command can start.
+
+A session stopped by a disable that the engine first sees in cycle t has its
+request at 0 from cycle t+1 and its grant at 0 from cycle t+2, and another node
+can hold the lanes from cycle t+3. A grant that the scheduler gives in cycle t
+still appears in cycle t+1 and is 0 from cycle t+2, and the node never uses it.
+``mbist_busy`` falls and ``mbist_done`` is set in cycle t+3, or in cycle x+7
+when that is later, where x is the cycle of the last done pulse of the session
+at or before t. Without the BIRA they change in cycle t+3.
+
+A power-off whose first sampling edge is e (see Partition power) holds the
+partition in reset from cycle e+1. The request is 0 from cycle e+1 and the
+grant from cycle e+2, and another node can hold the lanes from cycle e+3. The
+session and its results are lost with the partition state.
 
 Repair
 ======
@@ -1839,7 +1961,16 @@ in cycle d+5, and the session ends, with ``mbist_busy`` falling, once that
 result is stored (see Test scheduler and BIRA). A command therefore starts in
 cycle d+11 or later, and its first access finds the session over and every
 result stored. While a repair command is queued or running the scheduler grants
-no session. The commands are ordered against MBIST because a burn, a load or a
+no session. The hold shows in bit 17 of ``BIST_STATUS``. A
+``COMMAND`` write that completes at edge w reaches the queue in cycle w, and a
+CTRL packet whose trailer is sampled at edge t reaches it in cycle t+1. The hold
+is set from the next cycle, so a grant that the scheduler gives in the arrival
+cycle appears one cycle later and the command waits for that session to end.
+The hold is also set from the end of a core reset until the load after reset
+finishes. It stays set between queued commands and falls in the cycle after the
+done pulse of the last command, which is the cycle after busy falls in
+``FUSE_STATUS``. A waiting node can therefore hold its grant two cycles after
+busy falls at the earliest. The commands are ordered against MBIST because a burn, a load or a
 soft repair that ran during a test would change slots that the BIRA has counted
 as taken or free.
 
@@ -2459,8 +2590,20 @@ finds the FIFO full is dropped and sets the word-dropped bit, which stays set
 until Test-Logic-Reset. A word whose Capture-DR loaded bit 0 with 1 is never
 dropped. The FIFO crosses into the core domain, where its words are offered to
 the ingress in order. The 8 words of the FIFO include the word that waits in
-the bridge's output register. A pushed word reaches the ingress 3 to 4 core
-cycles after its Update-DR. The fastest PACKET loop passes Capture-DR, 33
+the bridge's output register.
+
+The FIFO's write pointer changes at the ``tck`` edge that leaves Update-DR and
+crosses into the core domain through a two-flop synchronizer. Let edge E be the
+first ``clk`` edge whose first synchronizer flop samples the new pointer. The
+word is offered to the ingress from edge E+2, or from the edge at which the word
+before it transfers when that is later. When the ingress is ready in the first
+cycle of the offer, the word transfers at edge E+3, which is edge t of Latency.
+With the ``tck`` edge clear of the setup and hold window of every ``clk`` edge,
+E is the first ``clk`` edge after it, so the word is offered from the third
+``clk`` edge after Update-DR and reaches the ingress at the fourth, 3 to 4 core
+periods after Update-DR. A ``tck`` edge inside that window can be sampled at
+either of the two ``clk`` edges around it, so no placement of the clock edges
+makes the cycle exact there. The fastest PACKET loop passes Capture-DR, 33
 Shift-DR states, Exit1-DR, Update-DR and Select-DR-Scan, which sets the word
 rate given in Ownership. Status bits that come from the core domain are
 synchronized and can lag by a few ``tck`` periods. Packets that the TAP bridge
