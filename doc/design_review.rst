@@ -130,8 +130,9 @@ First review
        builds run at a small node count. The BIRA target runs at the BIRA
        unit testbench with fail records in March order, and a few maps go
        through the whole March path at the top.
-     - CI time of make test in the README. ``top_efficiency`` in make
-       targets.
+     - The CI time of make test in the README, which still misses its aim
+       and is listed there as a known issue. ``top_efficiency`` in make
+       targets, which runs outside CI.
 
 Second review
 =============
