@@ -434,7 +434,7 @@ own, with a reference written from the specification.
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on eight property sets. Each set is a harness
+``make formal`` runs SymbiYosys on nine property sets. Each set is a harness
 module in ``dv/formal`` around one unit, or the units of the credit loop, with
 its own sby file. The harness holds a reference of the unit written from the
 specification, starts every trace in reset, drives every input freely
@@ -448,8 +448,9 @@ which shows that the assumptions leave the properties something to check. A
 task passes only when sby reports PASS, so a failed, undecided or timed-out
 proof fails the target. Each proof was seen to fail on a copy of its unit with
 a one-line fault, such as an off-by-one in a bound or a count. The seventeen
-tasks took four minutes as two jobs (``make -j2 formal``) on a heavily loaded
-machine. The longest are the proofs of the TAP bridge FIFO (about three
+tasks of the first eight sets took four minutes as two jobs (``make -j2
+formal``) on a heavily loaded machine, and the two tasks of the fuse-load set
+took 25 s as two jobs on a loaded machine. The longest are the proofs of the TAP bridge FIFO (about three
 minutes) and of the credit loop (under two minutes).
 
 Yosys reads the RTL through ``read_slang`` and proves immediate assertions
@@ -587,6 +588,22 @@ in its own cycle and a checker may sample it one edge later.
      - ``enf_top_checker`` for ``push_at_spend`` and ``credit_loop`` at the
        ring latency of ``NODE_COUNT`` cycles, ``enf_axis_out_checker`` for
        the others
+   * - ``enf_fuse`` with the BIRA at ``NODE_COUNT`` 8, the analyze record
+       buffer replaced by free read data, cover depth 16
+     - None. Commands, control-ring answers, the scheduler, the pulse width
+       and the answers of the eFuse macro are free.
+     - The fuse controller takes every read of the fuse load in the cycle in
+       which the load issues it (``read_never_waits``). Outside a burn only
+       the load reads, with no read of its own in flight or in the cycle of
+       the answer, and a burn leaves the controller idle before the walk
+       after it starts.
+     - ``enf_repair_dist_load_checker``
+
+The fuse-load set is proved at eight nodes, because ``abc pdr`` had not
+finished after ten minutes at 64. The node count sizes the analyze walk, the parser's
+node check and the control ring. The reason the property holds (only the load
+reads outside a burn, one read at a time) does not depend on it, but larger
+sizes are not proved.
 
 The ring as a whole is not proved. Its latency of k+3 cycles to node k and the
 absence of lost or duplicated packets follow from the hop properties and are
@@ -780,8 +797,13 @@ merged the files of all 133 tests of the suite.
      - at least 90 %
      - 98.73 % (1,707 of 1,729)
    * - Cover properties hit
-     - all 89
+     - all 88
      - 87 of 89, the other two listed as not hit
+
+The run counted ``c_wait`` of the fuse load, a read that waits for the fuse
+controller, which has since been proved unreachable (see Formal proofs) and
+replaced by the assertion ``a_read_never_waits``. That leaves 88 cover
+properties, and the run has not been repeated since.
 
 That run took 1,513 s for the coverage step, against 944 s for lint, elab and
 test in the same ``.ci/run``, so coverage costs about one and a half times the
@@ -855,10 +877,6 @@ checker declares.
    * - ``enf_repair_dist_load_checker``
      - ``c_load_finish``
      - A fuse load ends.
-     - Target 4
-   * - ``enf_repair_dist_load_checker``
-     - ``c_wait``
-     - A fuse read waits for the controller.
      - Target 4
    * - ``enf_repair_dist_load_checker``
      - ``c_back_to_back``

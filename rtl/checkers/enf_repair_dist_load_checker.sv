@@ -59,8 +59,9 @@ module enf_repair_dist_load_checker
   a_answer_for_read :
   assert property (fuse_load_data_valid |-> in_flight_q);
 
-  c_wait :
-  cover property (load_fuse_read_valid && !fuse_load_read_ready);
+  // outside a burn only the load reads, so the controller is idle or answering when it asks
+  a_read_never_waits :
+  assert property (load_fuse_read_valid |-> fuse_load_read_ready);
 
   c_back_to_back :
   cover property (read_fire && fuse_load_data_valid);

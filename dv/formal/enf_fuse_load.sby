@@ -1,0 +1,31 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_fuse_pkg.sv enf_fuse_ctrl.sv enf_repair_dist_load.sv enf_repair_dist_parse.sv enf_repair_dist_analyze.sv enf_repair_dist_burn.sv enf_repair_dist.sv enf_cmd_queue.sv enf_fuse.sv enf_ram_1r1w_free.sv enf_fuse_load_formal.sv --top enf_fuse_load_formal
+prep -top enf_fuse_load_formal
+
+[files]
+../../rtl/checkers/enf_first_reset_monitor.sv
+../../rtl/enf_pkg.sv
+../../rtl/enf_fuse_pkg.sv
+../../rtl/enf_fuse_ctrl.sv
+../../rtl/enf_repair_dist_load.sv
+../../rtl/enf_repair_dist_parse.sv
+../../rtl/enf_repair_dist_analyze.sv
+../../rtl/enf_repair_dist_burn.sv
+../../rtl/enf_repair_dist.sv
+../../rtl/enf_cmd_queue.sv
+../../rtl/enf_fuse.sv
+enf_ram_1r1w_free.sv
+enf_fuse_load_formal.sv
