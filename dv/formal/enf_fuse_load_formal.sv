@@ -18,26 +18,26 @@ module enf_fuse_load_formal
 
   // outputs that these properties do not read
   /* verilator lint_off UNUSEDSIGNAL */
-  enf_ctrl_req_t                                fuse_ctrl_req;
-  logic                                         fuse_sched_hold;
-  logic                                         fuse_read_en;
-  logic                                         fuse_program_en;
-  logic          [FuseAddrWidth-1:0]            fuse_addr;
-  logic          [ FuseBitWidth-1:0]            fuse_bit;
-  logic          [    WordWidth-1:0]            fuse_regs_status;
-  logic          [ CounterWidth-1:0]            fuse_regs_load_cycles;
+  enf_ctrl_req_t                                    fuse_ctrl_req;
+  logic                                             fuse_sched_hold;
+  logic                                             fuse_read_en;
+  logic                                             fuse_program_en;
+  logic          [FuseAddrWidth-1:0]                fuse_addr;
+  logic          [ FuseBitWidth-1:0]                fuse_bit;
+  logic          [    WordWidth-1:0]                fuse_regs_status;
+  logic          [ CounterWidth-1:0]                fuse_regs_load_cycles;
   logic          [              2:0][WordWidth-1:0] fuse_regs_analyze;
-  logic          [ CounterWidth-1:0]            fuse_regs_undefined;
-  logic          [ CounterWidth-1:0]            fuse_regs_overflow;
-  logic                                         fuse_regs_done;
-  logic                                         fuse_regs_error;
+  logic          [ CounterWidth-1:0]                fuse_regs_undefined;
+  logic          [ CounterWidth-1:0]                fuse_regs_overflow;
+  logic                                             fuse_regs_done;
+  logic                                             fuse_regs_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                         reset_seen;
-  logic                                         checking;
-  logic                                         read_valid;
-  logic                                         read_ready;
-  logic                                         data_valid;
+  logic                                             reset_seen;
+  logic                                             checking;
+  logic                                             read_valid;
+  logic                                             read_ready;
+  logic                                             data_valid;
 
   enf_fuse #(
       .NODE_COUNT (NODE_COUNT),
@@ -78,7 +78,7 @@ module enf_fuse_load_formal
     assume (reset_seen || !rst_n);
   end
 
-  assign checking = rst_n && reset_seen;
+  assign checking   = rst_n && reset_seen;
 
   // the read handshake between the fuse load and the fuse controller, inside the distributor
   assign read_valid = u_fuse.u_dist.u_load.load_fuse_read_valid;
