@@ -97,7 +97,13 @@ LINT_ELAB_TARGETS := $(LINT_ELAB_BUILDS:%=lint-%-verilator-elab)
 LINT_SLANG_TARGETS := $(addsuffix -slang,$(LINT_TARGETS))
 .PHONY: $(LINT_TARGETS) $(LINT_VERILATOR_TARGETS) $(LINT_ELAB_TARGETS) $(LINT_SLANG_TARGETS)
 
-lint: $(LINT_TARGETS) lint-header
+lint: $(LINT_TARGETS) lint-header lint-review
+
+# every row of the review table names a test of the suite or a formal set that exists and must pass
+.PHONY: lint-review
+lint-review:
+	@$(PYTHON) dv/design_review_check.py --review doc/design_review.rst --suite $(SUITE) \
+	  --targets dv/tests/targets.txt --formal $(FORMAL_DIR)
 
 # the c register header against the register tables of the specification
 .PHONY: lint-header
