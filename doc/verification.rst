@@ -341,7 +341,17 @@ own, with a reference written from the specification.
        and bypass, summary and page fills of pages 0 to 15, return fields,
        configuration by packet and by ``CFG_COMMIT``, MBIST and REPAIR
        refusals, reads, writes, broadcasts and merges of node registers, the
-       repair registers and the interrupt line. With no memory present, every
+       repair registers and the interrupt line. A ``CFG_COMMIT`` write acts
+       before the word that the node latches at the edge that ends the cycle
+       in which the write reached it, so a header at that edge runs under the
+       staged configuration, and a write that reaches the node in the cycle of
+       a CFG trailer in its hop register is lost to the packet. Random traffic
+       drives commits beside headers and in the three cycles from a good CFG
+       trailer on, never into a STREAM or CAPTURE packet after its header, and
+       fails unless a commit meets a header and one is lost to a trailer. Where
+       a commit and a CFG trailer at the next edge both act, interrupt bit 4 is
+       left open, and so are the configuration bits of a status word written
+       at the commit's own edge. With no memory present, every
        accepted MBIST packet has a one-cycle session, and a STREAM or CAPTURE
        header right behind its trailer is ignored and reported, while one a
        cycle later is taken, and a disable in the counting cycle of such a
@@ -350,7 +360,17 @@ own, with a reference written from the specification.
        capture windows. A register read must show the state of the cycle in
        which it passes the node. An access to a partition that is leaving
        reset may be answered either way, and the reference takes the node's
-       response bit to decide whether a write was taken. Random traffic also
+       response bit to decide whether a write was taken. Broadcast writes to
+       partition registers also reach powered-off partitions, which answer
+       with the error bit and take nothing. They are held back only while a
+       partition may be in its power-on window, where an error from a node
+       upstream would hide its answer. Headers are held back only from a node
+       in its power-on window that they address, because whether the node
+       took such a packet often shows only much later. With
+       ``+power_on_window`` each node is powered up six times, with partition
+       writes, reads and commits that reach it one a cycle from cycle e to
+       e+4 after the edge e that samples the power-on, and the run fails
+       unless every cycle from e+1 to e+3 was reached. Random traffic also
        sends STREAM packets into capture windows, so that shifts are held and
        packets overrun. Scan results are compared only once the settle time
        has passed. With ``+node_memories`` node 17 gets three memories from the
@@ -361,7 +381,8 @@ own, with a reference written from the specification.
        Test scheduler.
      - ``node_random`` and ``node_seed11`` (3,000 packets each),
        ``node_long`` (10,000 packets, with a broadcast write while a
-       partition is off), ``node_cases`` and ``node_memories``
+       partition is off), ``node_cases``, ``node_memories``,
+       ``node_power_window`` and ``node_commit_in_capture``
    * - ``unit_mbist``
      - One node's MBIST engine, collars and memory fail log with SRAM models,
        a scheduler stub and a BIRA stub, against a reference run of every
@@ -1339,6 +1360,20 @@ The findings of the design review keep their tests in the review tables.
        edge after the setup edge of a ``CFG_COMMIT`` write, or later, must run
        under the committed configuration, and one sampled earlier must meet
        the old one.
+     - in make test
+   * - ``CFG_COMMIT`` beside a header and beside a CFG trailer
+     - ``node_random``, ``node_long``, ``node_cases`` and ``node_seed11`` print
+       how many commits met a header of their edge, were lost to a CFG
+       trailer or gave way to one at the next edge.
+     - in make test
+   * - ``CFG_COMMIT`` that reaches a node while a CAPTURE trailer is
+       delivered, with the legal configuration in force for the header
+     - ``node_commit_in_capture``, which expects one capture pulse under the
+       header's configuration.
+     - in make test, known issue
+   * - Partition access in each cycle after power-on
+     - ``node_power_window``, with the either-answer cycles e+1 to e+3 and the
+       fixed answers of cycles e and e+4.
      - in make test
    * - Compare, sticky bits and fail log
      - ``top_scan_compare`` and ``top_scan_example``.

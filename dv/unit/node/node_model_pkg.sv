@@ -27,6 +27,9 @@ package node_model_pkg;
   int unsigned cfg_commits;
   int unsigned cfg_refusals;
   int unsigned stage_commits;
+  int unsigned commits_at_header;
+  int unsigned commits_lost_to_trailer;
+  int unsigned commits_under_trailer;
   int unsigned status_fills;
   int unsigned page_fills[PageWords];
   int unsigned unavailable_fills;
@@ -155,6 +158,8 @@ package node_model_pkg;
     bit config_valid;
     bit config_error;
     longint cfg_packet_edge;
+    longint cfg_stage_edge;
+    bit stage_error_before;
 
     // configuration in force for the packet at the node
     int mode;
@@ -313,6 +318,8 @@ package node_model_pkg;
       config_valid = 1'b0;
       config_error = 1'b0;
       cfg_packet_edge = -100;
+      cfg_stage_edge = -100;
+      stage_error_before = 1'b0;
       mode = 0;
       held_index = '0;
       held_valid = 1'b0;
@@ -504,6 +511,10 @@ package node_model_pkg;
         free.mbist_done = 1'b1;
       end
       if (now < repair_change_edge + IrqSettle) free.repair_pending = 1'b1;
+      if (now == cfg_stage_edge) begin
+        free.config_valid = 1'b1;
+        free.config_error = 1'b1;
+      end
       care = ~free;
       return status;
     endfunction
@@ -569,7 +580,10 @@ package node_model_pkg;
         0: begin
           case (word_number)
             1: word = node_word(now, care);
-            2, 3, 4: word = cfg_words[word_number-2];
+            2, 3, 4: begin
+              word = cfg_words[word_number-2];
+              if (now == cfg_stage_edge) care = '0;
+            end
             5: begin
               word[11:0] = held_index;
               word[12]   = held_valid;
@@ -1150,28 +1164,23 @@ package node_model_pkg;
       endcase
     endfunction
 
-    // one rising edge: the router step, then the action that the last edge requested
-    function enf_ring_word_t step(input enf_ring_word_t word, input bit power_in,
-                                  input bit enable_in, input longint now,
+    // one rising edge starts with the stop of a session and the power and enable inputs, so that
+    // a CFG_COMMIT write of the edge can act before the word that the node latches
+    function void begin_edge(input bit power_in, input bit enable_in, input longint now);
+      if (now == stop_edge && !partition_off) record_error(7, now);
+      sample(power_in, enable_in, now);
+    endfunction
+
+    // the router step, then the action that the last edge requested
+    function enf_ring_word_t step(input enf_ring_word_t word, input longint now,
                                   inout logic [WordWidth-1:0] care);
       enf_ring_word_t out_word;
-      if (now == stop_edge && !partition_off) record_error(7, now);
-      out_word = route(word, power_in, enable_in, now, care);
+      out_word = route(word, now, care);
       if (now == action_edge + 1) run_action(now);
       return out_word;
     endfunction
 
-    // data ring at one rising edge; care marks the data bits that are checked
-    function enf_ring_word_t route(input enf_ring_word_t word, input bit power_in,
-                                   input bit enable_in, input longint now,
-                                   inout logic [WordWidth-1:0] care);
-      enf_ring_word_t out_word;
-      accept_e available;
-      accept_e previous;
-      int unsigned slot;
-      logic [WordWidth-1:0] fill;
-      logic [WordWidth-1:0] fill_care;
-
+    function void sample(input bit power_in, input bit enable_in, input longint now);
       if (power_in != power_history[0]) begin
         if (trace) note($sformatf("power %0b sampled at %0d", power_in, now));
         power_change_edge = now;
@@ -1182,10 +1191,6 @@ package node_model_pkg;
       end
       power_history  = {power_history[4:0], power_in};
       enable_history = {enable_history[0], enable_in};
-
-      if (!power_applied() || !enable_history[1]) available = ACCEPT_NO;
-      else if (&power_history[5:2]) available = ACCEPT_YES;
-      else available = ACCEPT_UNKNOWN;
 
       if (!power_applied()) begin
         if (!partition_off) begin
@@ -1201,6 +1206,19 @@ package node_model_pkg;
         set_results_lost(now);
         power_drops++;
       end
+    endfunction
+
+    // data ring at one rising edge; care marks the data bits that are checked
+    function enf_ring_word_t route(input enf_ring_word_t word, input longint now,
+                                   inout logic [WordWidth-1:0] care);
+      enf_ring_word_t out_word;
+      accept_e available;
+      accept_e previous;
+      int unsigned slot;
+
+      if (!power_applied() || !enable_history[1]) available = ACCEPT_NO;
+      else if (&power_history[5:2]) available = ACCEPT_YES;
+      else available = ACCEPT_UNKNOWN;
 
       previous = accept;
       if (word.valid && word.kind == KIND_HEADER) begin
@@ -1230,6 +1248,10 @@ package node_model_pkg;
           in_packet = 1'b1;
           scan_open = 1'b0;
           ignored_open = 1'b0;
+          if (cfg_stage_edge == now && accept == ACCEPT_YES) begin
+            note($sformatf("header %h sees the commit of its edge", word.data));
+            commits_at_header++;
+          end
           if (match && accept == ACCEPT_YES) scan_header(header, now);
         end
 
@@ -1300,6 +1322,7 @@ package node_model_pkg;
                 if (word.trailer_ok && seen == 3'b111) begin
                   commit_config(shadow, now);
                   cfg_packet_edge = now;
+                  if (cfg_stage_edge == now) trailer_after_commit(now);
                 end
               end
               OP_STREAM, OP_CAPTURE: scan_trailer(word.trailer_ok, now);
@@ -1413,19 +1436,46 @@ package node_model_pkg;
           end
         end
         8, 9, 10: cfg_stage[register-8] = data;
-        11: begin
-          // the packet's configuration stands when both commit at one edge
-          if (data[0] && cfg_packet_edge != now) begin
-            commit_config(cfg_stage, now);
-            stage_commits++;
-          end
-        end
+        11: if (data[0]) stage_commit(now);
         12: begin
           if (power_history[1]) action_request(data, now);
           else note($sformatf("action write lost to a power-off at %0d", now));
         end
         default: ;
       endcase
+    endfunction
+
+    // A commit write followed by the trailer of the next cycle leaves the staged configuration in
+    // force for one cycle that holds no header. Whether config_error shows it for that cycle is
+    // not given to the cycle, so interrupt bit 4 is left open where the two readings differ.
+    function void trailer_after_commit(input longint now);
+      bit stage_legal;
+      bit rise_in_between;
+      bit rise_at_trailer;
+      commits_under_trailer++;
+      stage_legal = cfg_legal(cfg_stage[0], cfg_stage[1], cfg_stage[2]);
+      rise_in_between = (!stage_error_before && !stage_legal) || (stage_legal && config_error);
+      rise_at_trailer = !stage_error_before && config_error;
+      if (rise_in_between != rise_at_trailer) begin
+        note($sformatf("interrupt bit 4 open after a commit and a trailer at %0d", now));
+        irq_known[4]  = 1'b0;
+        irq_settle[4] = now;
+      end
+    endfunction
+
+    // A commit write latched at edge t reached the node in cycle t-1, the cycle of a CFG trailer
+    // latched at edge t-1, and is then lost to the packet. Otherwise it is in force for the header
+    // latched at edge t, so the testbench applies it before the word of that edge.
+    function void stage_commit(input longint now);
+      if (cfg_packet_edge == now - 1) begin
+        note($sformatf("commit lost to the CFG trailer of its cycle at %0d", now));
+        commits_lost_to_trailer++;
+        return;
+      end
+      stage_error_before = config_error;
+      commit_config(cfg_stage, now);
+      cfg_stage_edge = now;
+      stage_commits++;
     endfunction
 
     function void merge(input logic [CtrlAddrWidth-1:0] address, input logic [WordWidth-1:0] data,

@@ -128,6 +128,10 @@ module tb_node;
   pending_read_t deferred_peek[NodeTotal];
   enf_ctrl_word_t deferred[NodeTotal];
   bit deferred_valid[NodeTotal];
+  bit commit_taken[NodeTotal];
+  int window_cycle[NodeTotal];
+  int unsigned window_accesses[3];
+  int unsigned window_answers[3];
   longint unsigned compared_words;
   int unsigned literal_checks;
   int unsigned reset_count;
@@ -159,6 +163,13 @@ module tb_node;
   longint edge_count;
   longint release_edge;
   longint last_header_edge;
+  logic [WordWidth-1:0] last_header;
+  longint cfg_trailer_edge;
+  int unsigned cfg_trailer_offset;
+  int unsigned aimed_commits;
+  int unsigned broadcasts_at_off;
+  longint last_partition_broadcast;
+  int unsigned window_headers;
   longint last_command_edge;
   longint last_stream_edge;
   longint stream_queue_edge;
@@ -170,6 +181,7 @@ module tb_node;
   enf_dest_mode_e last_pattern_mode;
   int unsigned last_pattern_dest;
   bit stream_open;
+  bit scan_packet_open;
   bit ctrl_traffic;
   frame_collector tail;
   logic [WordWidth-1:0] intent[NodeTotal][3];
@@ -408,12 +420,29 @@ module tb_node;
       events = later;
     endfunction
 
-    // a header is held back while it would reach a node inside its power-on window
-    function bit header_blocked(input longint edge_number);
+    function bit in_power_on_window(input longint edge_number);
+      foreach (power_on_edge[slot]) begin
+        if (edge_number + slot >= power_on_edge[slot] + 2 &&
+            edge_number + slot <= power_on_edge[slot] + 4) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // A header that addresses a node inside its power-on window is held back, because the node may
+    // take the packet or not and often shows which only much later. A node that the header does not
+    // address acts the same either way.
+    function bit header_blocked(input longint edge_number, input logic [WordWidth-1:0] data);
+      enf_header_t header;
       longint reach;
+      header = enf_header_t'(data);
       for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
         reach = edge_number + slot;
-        if (reach >= power_on_edge[slot] + 2 && reach <= power_on_edge[slot] + 4) return 1'b1;
+        if (reach < power_on_edge[slot] + 2 || reach > power_on_edge[slot] + 4) continue;
+        if (header.dest_mode == DEST_CONTROLLER) continue;
+        if (header.dest_mode == DEST_UNICAST && int'(header.dest) != NodeIds[slot]) continue;
+        return 1'b1;
       end
       return 1'b0;
     endfunction
@@ -431,7 +460,7 @@ module tb_node;
       if (rst_n && edge_count + 1 >= release_edge + FirstWordEdge && drive_queue.size() != 0) begin
         if (defer_headers && drive_queue[0].word.valid && drive_queue[0].word.kind == KIND_HEADER &&
             header_blocked(
-                edge_count + 1
+                edge_count + 1, drive_queue[0].word.data
             )) begin
           deferred_headers++;
         end else begin
@@ -441,9 +470,13 @@ module tb_node;
         end
       end
       if (word.valid && word.kind == KIND_HEADER) begin
+        if (in_power_on_window(edge_count + 1)) window_headers++;
         last_header_edge = edge_count + 1;
+        last_header = word.data;
         stream_open = opcode == OP_STREAM;
+        scan_packet_open = opcode == OP_STREAM || opcode == OP_CAPTURE;
       end
+      if (word.valid && word.kind == KIND_TRAILER) scan_packet_open = 1'b0;
       if (word.valid && word.kind == KIND_TRAILER && command_opcode(opcode)) begin
         last_command_edge = edge_count + 1;
       end
@@ -460,6 +493,7 @@ module tb_node;
           ctrl_first_accesses++;
         end
         if (ctrl_queue.size() != 0) access = ctrl_queue.pop_front();
+        if (!access.valid && ctrl_traffic) access = aimed_commit(word, opcode);
         if (ctrl_queue.size() == 0 && ctrl_traffic) random_access();
         if (access.valid) begin
           unique case (access.op)
@@ -471,7 +505,45 @@ module tb_node;
         end
       end
       ctrl_word[0] = access;
+      if (access.valid && access.op == CTRL_RING_BCAST && node_model::register_part(access.addr) == 2)
+      begin
+        last_partition_broadcast = edge_count;
+      end
       peek_one(0, access);
+    endfunction
+
+    // A CFG_COMMIT write driven beside a header meets it at every node, because both rings have one
+    // register per node. Driven beside a good CFG trailer, or one or two cycles after it, the write
+    // loses to the packet, is lost to it, or follows it. No write is aimed into a STREAM or CAPTURE
+    // packet after its header, where the configuration that the packet runs under is not given.
+    function enf_ctrl_word_t aimed_commit(input enf_ring_word_t word, input logic [3:0] opcode);
+      enf_header_t header;
+      int unsigned offset;
+      int unsigned node;
+      bit aim;
+      if (word.valid && word.kind == KIND_TRAILER && opcode == OP_CFG && word.trailer_ok) begin
+        cfg_trailer_edge = edge_count + 1;
+        cfg_trailer_offset = $urandom_range(0, 7);
+      end
+      offset = int'(edge_count + 1 - cfg_trailer_edge);
+      aim = cfg_trailer_edge >= 0 && offset == cfg_trailer_offset && offset <= 2;
+      if (!aim) aim = word.valid && word.kind == KIND_HEADER && $urandom_range(0, 23) == 0;
+      if (!aim || edge_count < last_stream_edge + SettleGap) return '0;
+      if (scan_packet_open && !(word.valid && word.kind == KIND_HEADER)) return '0;
+      if (word.valid && word.kind == KIND_TRAILER && (opcode == OP_STREAM || opcode == OP_CAPTURE)) begin
+        return '0;
+      end
+      foreach (models[slot]) if (edge_count < models[slot].capture_done + 4) return '0;
+
+      // the node of a unicast header, else any node or every node
+      header = enf_header_t'(last_header);
+      if (header.dest_mode == DEST_UNICAST && $urandom_range(0, 3) != 0) node = header.dest;
+      else node = NodeIds[$urandom_range(0, NodeTotal-1)];
+      aimed_commits++;
+      if ($urandom_range(0, 3) == 0 && !power_on_near()) begin
+        return make_access(CTRL_RING_BCAST, node, 11, {$urandom()} | 32'd1);
+      end
+      return make_access(CTRL_RING_WRITE, node, 11, {$urandom()} | 32'd1);
     endfunction
 
     // control-ring stimulus
@@ -513,24 +585,13 @@ module tb_node;
       return 1'b0;
     endfunction
 
-    function bit power_quiet(input int unsigned node, input bit every);
-      for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-        if (!every && NodeIds[slot] != node) continue;
-        if (models[slot].power_unsure(edge_count + 1)) return 1'b0;
-        if (node_power_on[slot] != models[slot].power_history[0]) return 1'b0;
-        foreach (events[i])
-        if (events[i].kind == EVENT_POWER && events[i].slot == slot) return 1'b0;
-      end
-      return 1'b1;
-    endfunction
-
-    function bit every_partition_on();
-      foreach (models[slot]) begin
-        if (models[slot].partition_off || models[slot].power_unsure(edge_count + 1)) return 1'b0;
-        if (!node_power_on[slot]) return 1'b0;
-      end
-      foreach (events[i]) if (events[i].kind == EVENT_POWER) return 1'b0;
-      return 1'b1;
+    // A partition in its power-on window may take a write or not, and the one error bit of a
+    // broadcast hides its answer behind an error from a node upstream. Powered-off partitions
+    // answer with the error bit and take nothing, which the reference predicts.
+    function bit power_on_near();
+      foreach (models[slot]) if (edge_count < power_on_edge[slot] + PowerWindow) return 1'b1;
+      foreach (events[i]) if (events[i].kind == EVENT_POWER && events[i].value) return 1'b1;
+      return 1'b0;
     endfunction
 
     function int unsigned random_register(input bit write);
@@ -598,21 +659,19 @@ module tb_node;
       // writes whose order against a packet or a power change is not fixed are sent as reads
       effect = op == CTRL_RING_MERGE ||
           (op != CTRL_RING_READ && (register == 0 || register == 5 || (register >= 8 && register <= 13)));
-      if (op == CTRL_RING_BCAST && node_model::register_part(
-              register
-          ) == 2 && !every_partition_on()) begin
+      if (op == CTRL_RING_BCAST && node_model::register_part(register) == 2 && power_on_near()) begin
         op = CTRL_RING_READ;
       end
-      // a broadcast shares one error bit among the nodes, so it cannot show which node took it
-      if (effect && (command_near(
+      if (effect && command_near(
               op != CTRL_RING_MERGE && ((register == 12 && data == 3) || register == 11)
-          ) || (op == CTRL_RING_BCAST && !power_quiet(
-              node, 1'b1
-          )))) begin
+          )) begin
         op = CTRL_RING_READ;
       end
       ctrl_queue.push_back(make_access(op, node, register, data));
       if (effect && op != CTRL_RING_READ) last_effect_edge = edge_count;
+      if (op == CTRL_RING_BCAST && node_model::register_part(register) == 2) begin
+        last_partition_broadcast = edge_count;
+      end
 
       // a second action right behind the first, a clear of results only where a first could be one
       if (op != CTRL_RING_READ && register == 12 && $urandom_range(0, 3) == 0) begin
@@ -659,8 +718,10 @@ module tb_node;
       // so the answer is settled once the node's output is seen
       part   = node_model::register_part(word.addr);
       error  = part == 0 || (part == 2 && node.partition_off);
+      if (word.op == CTRL_RING_BCAST && part == 2 && node.partition_off) broadcasts_at_off++;
       unsure = part == 2 && node.partition_unsure(edge_count);
       if (unsure && word.op != CTRL_RING_BCAST) begin
+        window_cycle[slot] = int'(edge_count - 1 - power_on_edge[slot]);
         deferred[slot] = word;
         deferred_peek[slot] = peek[slot];
         deferred_valid[slot] = 1'b1;
@@ -714,7 +775,7 @@ module tb_node;
           word.data = value;
           ctrl_data_care[slot] = 1'b1;
         end
-      end else if (!error) begin
+      end else if (!error && !(word.addr == 7'd11 && commit_taken[slot])) begin
         node.register_write(word.addr, word.data, edge_count);
       end
       expected_ctrl[slot] = word;
@@ -732,6 +793,13 @@ module tb_node;
         ctrl_error_care[slot] = 1'b1;
         ctrl_partition_answers++;
         if (ctrl_word[slot+1].error !== 1'b1) ctrl_partition_taken++;
+        if (window_cycle[slot] >= 1 && window_cycle[slot] <= 3) begin
+          window_accesses[window_cycle[slot]-1]++;
+          if (ctrl_word[slot+1].error !== 1'b1) window_answers[window_cycle[slot]-1]++;
+        end else begin
+          fail($sformatf("edge %0d node %0d access in cycle e+%0d after power-on taken as undecided",
+                         edge_count, NodeIds[slot], window_cycle[slot]));
+        end
         peek[slot] = deferred_peek[slot];
         answer(slot, deferred[slot], ctrl_word[slot+1].error === 1'b1, 1'b0);
       end
@@ -788,6 +856,25 @@ module tb_node;
       for (int unsigned slot = 1; slot < NodeTotal; slot++) peek_one(slot, expected_ctrl[slot-1]);
     endfunction
 
+    // CFG_COMMIT writes that the partition answers for certain act before the word of their edge.
+    // One in a partition leaving reset is applied once its response bit is seen, after the word,
+    // which is safe because headers that address the node are kept away from those edges.
+    function void early_commits();
+      enf_ctrl_word_t access;
+      foreach (models[slot]) begin
+        access = slot == 0 ? ctrl_word[0] : expected_ctrl[slot-1];
+        commit_taken[slot] = 1'b0;
+        if (!access.valid || access.addr != 7'd11 || !access.data[0]) continue;
+        if (!(access.op == CTRL_RING_BCAST ||
+              (access.op == CTRL_RING_WRITE && int'(access.node) == models[slot].id))) begin
+          continue;
+        end
+        if (models[slot].partition_off || models[slot].partition_unsure(edge_count)) continue;
+        models[slot].register_write(11, access.data, edge_count);
+        commit_taken[slot] = 1'b1;
+      end
+    endfunction
+
     function void model_edge();
       enf_ring_word_t in_word;
       logic [WordWidth-1:0] care;
@@ -806,11 +893,14 @@ module tb_node;
         return;
       end
 
+      foreach (models[slot]) begin
+        models[slot].begin_edge(node_power_on[slot], regs_node_enable[slot], edge_count);
+      end
+      early_commits();
       for (int slot = NodeTotal - 1; slot >= 0; slot--) begin
         in_word = slot == 0 ? ring_word[0] : expected_word[slot-1];
         care = slot == 0 ? '1 : expected_care[slot-1];
-        expected_word[slot] = models[slot].step(in_word, node_power_on[slot],
-                                                regs_node_enable[slot], edge_count, care);
+        expected_word[slot] = models[slot].step(in_word, edge_count, care);
         expected_care[slot] = care;
       end
       resolve_reads();
@@ -1697,6 +1787,85 @@ module tb_node;
       run(PowerWindow + 4);
     endtask
 
+    // Partition accesses that reach a node in cycles e to e+4 after the edge e that first samples
+    // its power-on, one a cycle. Cycles e+1 to e+3 may be answered either way, and the reference
+    // takes a write as done exactly when its response has no error bit.
+    task directed_power_on_window(input int unsigned rounds);
+      int unsigned kind;
+      int unsigned register;
+      longint power_edge;
+      longint reach;
+
+      for (int unsigned round = 0; round < rounds; round++) begin
+        for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
+          schedule(edge_count + 2, EVENT_POWER, slot, 1'b0);
+          run(PowerWindow + 4);
+          for (int unsigned address = 8; address <= 10; address++) begin
+            ctrl_queue.push_back(make_access(CTRL_RING_READ, NodeIds[slot], address, '0));
+          end
+          power_edge = edge_count + 12;
+          schedule(power_edge, EVENT_POWER, slot, 1'b1);
+
+          // the access of offset d is latched by the node at edge e+d+1
+          reach = power_edge + 1 - slot;
+          while (edge_count + 2 + ctrl_queue.size() < reach) ctrl_queue.push_back('0);
+          for (int unsigned offset = 0; offset <= 4; offset++) begin
+            kind = (round + slot + offset) % 4;
+            register = 8 + (round + offset) % 3;
+            unique case (kind)
+              0, 1: begin
+                ctrl_queue.push_back(make_access(CTRL_RING_WRITE, NodeIds[slot], register,
+                                                 {8'(round), 8'(slot), 8'(offset), 8'($urandom())}));
+              end
+              2: begin
+                ctrl_queue.push_back(make_access(CTRL_RING_READ, NodeIds[slot],
+                                                 $urandom_range(0, 1) ? register : register + 9, '0));
+              end
+              default: begin
+                ctrl_queue.push_back(make_access(CTRL_RING_WRITE, NodeIds[slot], 11, 32'd1));
+              end
+            endcase
+          end
+
+          // staged words and the configuration in force afterwards
+          queue_idle(12);
+          drain();
+          for (int unsigned address = 8; address <= 10; address++) begin
+            ctrl_queue.push_back(make_access(CTRL_RING_READ, NodeIds[slot], address, '0));
+            ctrl_queue.push_back(make_access(CTRL_RING_READ, NodeIds[slot], address + 9, '0));
+          end
+          drain();
+        end
+      end
+    endtask
+
+    // a CFG_COMMIT of mode 0 that reaches node 17 in the cycle before the trailer of a CAPTURE
+    // packet is in its hop register, so the header ran under the legal configuration
+    task directed_commit_in_capture();
+      longint edges[$];
+      int unsigned pulses_before;
+
+      void'(send_cfg(DEST_UNICAST, 17, slice_word(0, 8, 0, 0, 0, SCAN_LOAD), chain_word(4, 8, 1),
+                     capture_word(2, 1, 1, 16'h0000), 1'b1, 0));
+      for (int unsigned address = 8; address <= 10; address++) begin
+        ctrl_queue.push_back(make_access(CTRL_RING_WRITE, 17, address, '0));
+      end
+      drain();
+      pulses_before = env_captures;
+
+      queue_packet(make_header(OP_CAPTURE, DEST_UNICAST, 17, 1'b0, CaptureLength), random_payload(0
+                   ), 1'b1, 0, edges);
+      while (edge_count + 2 + ctrl_queue.size() < edges[1]) ctrl_queue.push_back('0);
+      ctrl_queue.push_back(make_access(CTRL_RING_WRITE, 17, 11, 32'd1));
+      drain();
+      run(CaptureGap);
+      literal_checks++;
+      if (env_captures != pulses_before + 1) begin
+        fail($sformatf("capture under the header's configuration gave %0d pulses, expected 1",
+                       env_captures - pulses_before));
+      end
+    endtask
+
     task reset_mid_traffic();
       logic [WordWidth-1:0] header;
       frame_record frame;
@@ -2059,10 +2228,12 @@ module tb_node;
 
         // power and enable changes, power-on only away from headers in flight
         for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
-          // partition registers leave reset at a time that is not specified, so no write is near
+          // a power-on keeps clear of headers and of partition broadcasts still on their way, which
+          // would meet the node inside its power-on window
           if (!node_power_on[slot] && $urandom_range(
                   0, 59
-              ) == 0 && edge_count + 2 > last_header_edge + 5) begin
+              ) == 0 && edge_count + 2 > last_header_edge + 5 &&
+              edge_count > last_partition_broadcast + NodeTotal + 4) begin
             schedule(edge_count + 2, EVENT_POWER, slot, 1'b1);
           end else if (node_power_on[slot] && $urandom_range(0, 899) == 0) begin
             schedule(edge_count + 2, EVENT_POWER, slot, 1'b0);
@@ -2111,6 +2282,7 @@ module tb_node;
       node_power_on[slot] = 1'b1;
       regs_node_enable[slot] = 1'b1;
       deferred_valid[slot] = 1'b0;
+      commit_taken[slot] = 1'b0;
       power_on_edge[slot] = -100;
       intent[slot] = '{default: '0};
       intent_loaded[slot] = '0;
@@ -2142,21 +2314,55 @@ module tb_node;
     edge_count = 0;
     release_edge = 1000000;
     last_header_edge = -100;
+    last_header = '0;
+    cfg_trailer_edge = -100;
+    cfg_trailer_offset = 3;
     last_command_edge = -100;
     last_stream_edge = -100;
     last_effect_edge = -100;
+    last_partition_broadcast = -100;
     stream_queue_edge = -100;
     capture_queue_edge = -1000;
     pattern_counter = 1;
     defer_headers = 1'b0;
     short_captures = 1'b0;
     stream_open = 1'b0;
+    scan_packet_open = 1'b0;
     ctrl_traffic = 1'b0;
     tail = new();
     bench = new();
     bench.run(3);
     bench.schedule(edge_count + 2, EVENT_RESET, 0, 1'b1);
     bench.run(FirstWordEdge + 2);
+
+    if ($test$plusargs("commit_in_capture")) begin
+      bench.directed_commit_in_capture();
+      errors += enf_tb_pkg::checks_failed;
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
+
+    // partition accesses in the cycles after power-on
+    if ($test$plusargs("power_on_window")) begin
+      bench.directed_power_on_window(6);
+      errors += enf_tb_pkg::checks_failed;
+      $display(
+          "partition accesses at power-on: %0d, %0d, %0d in cycles e+1, e+2, e+3, answered without error %0d, %0d, %0d",
+          window_accesses[0], window_accesses[1], window_accesses[2], window_answers[0],
+          window_answers[1], window_answers[2]);
+      $display("control ring: %0d reads, %0d writes, %0d errors, %0d commits (%0d staged)",
+               ctrl_reads, ctrl_writes, ctrl_errors, cfg_commits, stage_commits);
+      foreach (window_accesses[cycle]) begin
+        if (window_accesses[cycle] < 20) begin
+          fail($sformatf("only %0d accesses in cycle e+%0d", window_accesses[cycle], cycle + 1));
+        end
+      end
+      if (ctrl_errors < 20 || ctrl_reads < 100) fail("power-on window case checked too little");
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
 
     // memories on one node, with results typed from the specification
     if ($test$plusargs("node_memories")) begin
@@ -2213,14 +2419,21 @@ module tb_node;
     $display(
         "%0d power drops, %0d loss clears, %0d deferred headers, %0d resets, %0d interrupt checks",
         power_drops, lost_clears, deferred_headers, reset_count, irq_checks);
+    $display(
+        "%0d partition broadcasts reaching a powered-off node, %0d headers passing a node in its power-on window",
+        broadcasts_at_off, window_headers);
     $display("capture windows: %0d shifts held, %0d overruns", held_shifts, overruns);
+    $display(
+        "CFG_COMMIT: %0d aimed writes, %0d meeting a header of their edge, %0d lost to a CFG trailer of their cycle, %0d overridden by a CFG trailer one cycle later",
+        aimed_commits, commits_at_header, commits_lost_to_trailer, commits_under_trailer);
 
     if (cfg_commits < 40 || cfg_refusals < 5 || status_fills < 100 || unavailable_fills < 50 ||
         power_drops < 8 || lost_clears < 3 || reset_count < 4 || literal_checks < 150 ||
         return_words < 50 || patterns_committed < 20 || patterns_observed < 5 || fail_entries < 5 ||
         mbist_accepts < 5 || mbist_refusals < 5 || actions_accepted < 5 || actions_refused < 3 ||
         ctrl_reads < 200 || ctrl_writes < 100 || ctrl_merges < 50 || ctrl_errors < 20 ||
-        stage_commits < 5 || irq_checks < 1000 || ignored_packets < 2) begin
+        stage_commits < 5 || irq_checks < 1000 || ignored_packets < 2 || commits_at_header < 1 ||
+        commits_lost_to_trailer < 1 || broadcasts_at_off < 1 || window_headers < 1) begin
       fail("scenario counts below their minimum");
     end
     for (int unsigned page = 0; page < PageWords; page++) begin
