@@ -4,7 +4,8 @@ package node_model_pkg;
   import enf_dv_cfg_pkg::cfg_legal;
 
   localparam int unsigned ReportLimit = 25;
-  localparam int unsigned SettleCycles = 32;
+  // signed, because the settle times are compared with edges that start at -1000
+  localparam int SettleCycles = 32;
   localparam int unsigned PowerWindow = 8;
   localparam int unsigned CommandWindow = 4;
   localparam int unsigned IrqSettle = 4;

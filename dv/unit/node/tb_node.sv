@@ -521,6 +521,7 @@ module tb_node;
       int unsigned offset;
       int unsigned node;
       bit aim;
+      bit broadcast;
       if (word.valid && word.kind == KIND_TRAILER && opcode == OP_CFG && word.trailer_ok) begin
         cfg_trailer_edge = edge_count + 1;
         cfg_trailer_offset = $urandom_range(0, 7);
@@ -540,10 +541,14 @@ module tb_node;
       if (header.dest_mode == DEST_UNICAST && $urandom_range(0, 3) != 0) node = header.dest;
       else node = NodeIds[$urandom_range(0, NodeTotal-1)];
       aimed_commits++;
-      if ($urandom_range(0, 3) == 0 && !power_on_near()) begin
-        return make_access(CTRL_RING_BCAST, node, 11, {$urandom()} | 32'd1);
+      broadcast = $urandom_range(0, 3) == 0 && !power_on_near();
+
+      // later patterns are shaped for the staged configuration
+      foreach (models[slot]) begin
+        if (broadcast || NodeIds[slot] == node) intent[slot] = models[slot].cfg_stage;
       end
-      return make_access(CTRL_RING_WRITE, node, 11, {$urandom()} | 32'd1);
+      return make_access(broadcast ? CTRL_RING_BCAST : CTRL_RING_WRITE, node, 11,
+                         {$urandom()} | 32'd1);
     endfunction
 
     // control-ring stimulus
