@@ -538,6 +538,9 @@ class enf_mem_node;
   bit session_open;
   bit session_empty;
   longint session_start;
+  longint session_last;
+  longint stop_cycle;
+  bit lanes_pending;
   logic [WordWidth-1:0] session_elements[8];
   string session_key;
   int unsigned session_runs;
@@ -604,6 +607,9 @@ class enf_mem_node;
     stopped.delete();
     session_open  = 1'b0;
     session_empty = 1'b0;
+    session_last = -1;
+    stop_cycle = -1;
+    lanes_pending = 1'b0;
     outcome.delete();
     settle_until = -1;
     indeterminate = 1'b0;
@@ -642,6 +648,9 @@ class enf_mem_node;
     other.session_open = session_open;
     other.session_empty = session_empty;
     other.session_start = session_start;
+    other.session_last = session_last;
+    other.stop_cycle = stop_cycle;
+    other.lanes_pending = lanes_pending;
     other.session_elements = session_elements;
     other.session_key = session_key;
     other.session_runs = session_runs;
@@ -666,17 +675,19 @@ class enf_mem_node;
         select == other.select && tested == other.tested && failed == other.failed &&
         setup == other.setup && log_entries.size() == other.log_entries.size() &&
         log_overflow == other.log_overflow && session_open == other.session_open &&
-        indeterminate == other.indeterminate;
+        indeterminate == other.indeterminate && lanes_granted == other.lanes_granted &&
+        lanes_pending == other.lanes_pending && session_last == other.session_last;
   endfunction
 
   // A session with memories ends when the test has seen it end. One without memories still holds
-  // for the cycle after its trailer, so a header delivered in that cycle is ignored.
+  // for the cycle after its trailer, so a header delivered in that cycle is ignored, and two
+  // cycles more when a disable stops it there.
   function bit in_session(input longint latch);
-    return session_open && !(session_empty && latch > session_start + 1);
+    return session_open && !(session_empty && latch > session_last);
   endfunction
 
   function void advance(input longint latch);
-    if (session_open && session_empty && latch > session_start + 1) end_session();
+    if (session_open && session_empty && latch > session_last) end_session();
   endfunction
 
   function void record_error(input int code);
@@ -765,7 +776,51 @@ class enf_mem_node;
     return slots;
   endfunction
 
-  // a stop by disable or power-off leaves an outcome that depends on the engine's timing
+  // A disable seen in the counting cycle of a session without memories stops it with error 7. A
+  // later one finds the session over.
+  function void stop_empty_session(input longint stop);
+    if (stop != session_start) return;
+    record_error(CMD_ERR_STOPPED);
+    stop_cycle = stop;
+    session_last = session_start + 3;
+  endfunction
+
+  // A disable that stops a session with memories in a cycle, counted from the start of the lanes.
+  // Done pulses and records of that cycle and earlier count. The plan takes the lanes of the
+  // grant, and the page shows the lanes that the engine saw granted by the stop.
+  function void stop_timed(input longint stop, input longint cutoff, input int unsigned plan_lanes,
+                           input int unsigned page_lanes);
+    if (!session_open) return;
+    session_open = 1'b0;
+    busy = 1'b0;
+    done = 1'b1;
+    stop_cycle = stop;
+    settle_until = stop + 1 + MemSettleCycles;
+    apply_results(outcome, plan_lanes, cutoff);
+    lanes_granted = page_lanes;
+    outcome.delete();
+    record_error(CMD_ERR_STOPPED);
+  endfunction
+
+  // A power-off in a session with memories. The results that the BIRAs delivered five cycles after
+  // their done pulses, by the cycle before the partition reset, have set the always-on flags. The
+  // cutoff counts from the start of the lanes.
+  function void power_off_flags(input longint stop, input longint cutoff,
+                                input int unsigned lanes);
+    enf_lane_plan plan = lane_plan(outcome, lanes);
+    if (!session_open) return;
+    if (mem_enable_bira) begin
+      foreach (outcome[i]) begin
+        int unsigned m = outcome[i].memory;
+        if (plan.done_cycle(m) + 5 <= cutoff && !outcome[i].result.repairable) unrepairable[m] = 1'b1;
+      end
+    end
+    stop_cycle = stop;
+    session_open = 1'b0;
+    outcome.delete();
+  endfunction
+
+  // a stop whose timing the model does not know leaves the outcome open
   function void stop_session();
     if (!session_open) return;
     if (session_empty) begin
@@ -784,17 +839,6 @@ class enf_mem_node;
     outcome.delete();
     indeterminate = 1'b1;
     record_error(CMD_ERR_STOPPED);
-  endfunction
-
-  // The outcome of a stop once the test knows the cycle in which the engine first saw the
-  // disable, counted from the start of the lanes. Done pulses and records of that cycle and
-  // earlier count.
-  function void resolve_stop(input longint cutoff);
-    if (!indeterminate) return;
-    apply_results(stopped, lanes_granted, cutoff);
-    stopped.delete();
-    indeterminate = 1'b0;
-    flags_unsure  = 1'b0;
   endfunction
 
   // MBIST packet with a good trailer
@@ -822,6 +866,9 @@ class enf_mem_node;
     setup = words[1];
     session_open = 1'b1;
     session_start = latch;
+    session_last = latch + 1;
+    stop_cycle = -1;
+    lanes_pending = 1'b0;
     session_elements = elements;
     session_key = key;
     session_runs = 0;
@@ -1219,7 +1266,7 @@ class enf_mem_node;
     bit unsure = uncertain(latch);
     case (page)
       4: begin
-        if (index == 1) return unsure ? '0 : '1;
+        if (index == 1) return unsure ? '0 : lanes_pending ? 32'hFFFF_FFC7 : '1;
         if (index == 5 || index == 3 || index == 4) return unsure ? '0 : '1;
         if (index == 2 || index == 6) return latch < settle_until ? '0 : '1;
         return '1;
@@ -1344,10 +1391,5 @@ class enf_mem_hooks;
     scan.capture_overrun = 1'b0;
     scan.overrun_unsure = 1'b0;
     scan.stream_error = 1'b0;
-  endfunction
-
-  // a disable stops the session; a power-off resets the partition instead
-  static function void went_off(input enf_model_world world, input int k, input bit powered_off);
-    if (!powered_off) world.mem[k].stop_session();
   endfunction
 endclass

@@ -744,23 +744,18 @@ class enf_model_world;
     return word;
   endfunction
 
-  // Scheduler status word of a cycle. The model knows every request by then, so the word is exact
-  // before any grant can have fallen, with no stop of a requesting node that the model has yet to
-  // apply and no repair command that may hold the grants.
+  // Scheduler status word of a cycle. The model knows every request and every stop by then, so
+  // the word is exact before any grant can have fallen and while no repair command may hold the
+  // grants.
   function void bist_status_word(input longint cycle, output logic [WordWidth-1:0] word,
                                  output logic [WordWidth-1:0] care);
     bit exact;
     if (cycle > irq.sched_cycle) begin
-      irq.advance(cycle, ctx.mem, ctx.fuse_open_until);
+      sched_advance(cycle);
       take_grants();
     end
     exact = cycle == irq.sched_cycle && irq.pointer_known && cycle >= ctx.fuse_open_until &&
         cycle < irq.release_bound();
-    for (int k = 0; k < int'(node_count) && exact; k++) begin
-      bit powered_off;
-      longint power_edge;
-      if (irq.request[k] != 0 && went_off(k, cycle + k + 2, powered_off, power_edge)) exact = 1'b0;
-    end
     irq.bist_status(word, care, exact);
   endfunction
 
@@ -1163,7 +1158,7 @@ class enf_model_world;
       foreach (writes[i]) if (writes[i].node == k) repair_register(k, latch, writes[i]);
       irq_node(k, latch);
     end
-    irq.advance(cycle + 2, ctx.mem, ctx.fuse_open_until);
+    sched_advance(cycle + 2);
     take_grants();
   endfunction
 
@@ -1180,41 +1175,141 @@ class enf_model_world;
     return 1'b0;
   endfunction
 
-  // A disable that the engine first sees after the last done pulse of its session does not stop
-  // it. The model can tell only for a session whose grant cycle it knows.
-  function bit disable_late(input int k, input longint latch);
-    longint seen = Never;
-    enf_lane_plan plan;
-    if (!mem[k].session_open || mem[k].session_empty) return 1'b0;
-    if (!irq.was_granted(k) || !irq.grant_exact[k]) return 1'b0;
-    foreach (ctx.node_events[k].ids[i]) begin
-      int id = ctx.node_events[k].ids[i];
-      if (ctx.events[id].is_power || ctx.events[id].value) continue;
-      if (ctx.events[id].sampled + 1 > node_time[k] && ctx.events[id].sampled + 1 <= latch &&
-          ctx.events[id].sampled < seen) begin
-        seen = ctx.events[id].sampled;
-      end
-    end
-    if (seen == Never) return 1'b0;
-    plan = mem[k].lane_plan(mem[k].outcome, irq.grant_lanes[k]);
-    return seen > irq.grant_cycle[k] + 2 + plan.last_done;
-  endfunction
-
-  // power and enable changes of node k up to a latch edge
+  // power and enable changes of node k up to a latch edge, where the scheduler may be brought up
+  // to cycle latch - k
   function void catch_up(input int k, input longint latch);
     bit powered_off;
     longint power_edge;
     if (went_off(k, latch, powered_off, power_edge)) begin
-      bit running = mem[k].session_open && !mem[k].session_empty;
       if (node_packet[k] != NODE_IDLE) node_packet[k] = NODE_IGNORING;
-      if (powered_off || !disable_late(k, latch)) enf_mem_hooks::went_off(this, k, powered_off);
+      mbist_stop(k, mbist_stop_cycle(k, latch), powered_off, latch - k);
       if (powered_off) begin
         scan[k].power_cut(power_edge + 1);
         reset_partition(k);
       end
-      if (running && !mem[k].session_open) irq.stopped(k);
     end
     node_time[k] = latch;
+  endfunction
+
+  // Cycle t in which the MBIST engine of node k first sees the earliest disable or power-off that
+  // the node applies between its last word and this latch. The engine sees a disable in the cycle
+  // in which the node first samples it, and a power-off holds the partition in reset from the
+  // cycle after the first synchronizer edge.
+  function longint mbist_stop_cycle(input int k, input longint latch);
+    longint stop = Never;
+    foreach (ctx.node_events[k].ids[i]) begin
+      int id = ctx.node_events[k].ids[i];
+      longint effective;
+      if (ctx.events[id].value) continue;
+      effective = ctx.events[id].sampled + (ctx.events[id].is_power ? 2 : 1);
+      if (effective > node_time[k] && effective <= latch && ctx.events[id].sampled < stop) begin
+        stop = ctx.events[id].sampled;
+      end
+    end
+    return stop;
+  endfunction
+
+  // Lanes that page 4 shows for a session stopped in cycle t: those of a grant that the engine
+  // saw by then.
+  function int unsigned mbist_stop_lanes(input int k, input longint stop);
+    if (!irq.was_granted(k) || irq.grant_cycle[k] > stop) return 0;
+    return irq.grant_lanes[k];
+  endfunction
+
+  // The outcome of a disable or power-off that the engine first sees in cycle t, from the
+  // session's grant. A disable after the last done pulse stops nothing. Without a grant by cycle
+  // t+1 the lanes never started, and a grant after the scheduler horizon starts its lanes too
+  // late for any record by cycle t when the horizon is at most ten cycles short of it.
+  function void mbist_stop(input int k, input longint stop, input bit powered_off,
+                           input longint horizon);
+    enf_mem_node node = mem[k];
+    if (!node.session_open) return;
+    if (node.session_empty) begin
+      if (!powered_off) node.stop_empty_session(stop);
+      return;
+    end
+    sched_advance(horizon);
+
+    if (irq.was_granted(k)) begin
+      longint lane_start = irq.grant_cycle[k] + 2;
+      enf_lane_plan plan = node.lane_plan(node.outcome, irq.grant_lanes[k]);
+      if (powered_off) begin
+        node.power_off_flags(stop, stop - 5 - lane_start, irq.grant_lanes[k]);
+      end else if (stop <= lane_start + plan.last_done) begin
+        node.stop_timed(stop, stop - lane_start, irq.grant_lanes[k], mbist_stop_lanes(k, stop));
+      end
+      return;
+    end
+
+    if (irq.sched_cycle < stop - 10) begin
+      $error("model: node %0d stopped in cycle %0d with the scheduler known only to cycle %0d",
+             k, stop, irq.sched_cycle);
+      if (!powered_off) node.stop_session();
+      irq.stopped(k);
+      return;
+    end
+    if (powered_off) node.power_off_flags(stop, -1, 1);
+    else node.stop_timed(stop, -1, 1, 0);
+    node.lanes_pending = irq.sched_cycle < stop;
+  endfunction
+
+  // Scheduler brought up to a cycle with the stops of requesting nodes in their own cycles
+  function void sched_advance(input longint horizon);
+    int k;
+    longint stop;
+    while (sched_next_stop(horizon, k, stop)) begin
+      if (irq.sched_cycle > stop + 1) begin
+        $error("model: the stop of node %0d in cycle %0d reached the scheduler in cycle %0d", k,
+               stop, irq.sched_cycle);
+      end
+      if (stop + 1 > irq.sched_cycle) irq.advance(stop + 1, ctx.mem, ctx.fuse_open_until);
+      sched_stop(k, stop);
+    end
+    irq.advance(horizon, ctx.mem, ctx.fuse_open_until);
+  endfunction
+
+  // the earliest stop of a requesting node whose request falls by the horizon
+  function bit sched_next_stop(input longint horizon, output int node, output longint stop);
+    node = -1;
+    stop = Never;
+    for (int k = 0; k < int'(node_count); k++) begin
+      if (irq.request[k] == 0) continue;
+      foreach (ctx.node_events[k].ids[i]) begin
+        int id = ctx.node_events[k].ids[i];
+        longint cycle = ctx.events[id].sampled;
+        if (ctx.events[id].value || cycle + 1 > horizon || cycle + 1 < irq.request_cycle[k]) continue;
+        if (irq.grant[k] != 0 && irq.release_at[k] <= cycle + 2) continue;
+        if (cycle < stop) begin
+          stop = cycle;
+          node = k;
+        end
+      end
+    end
+    return node >= 0;
+  endfunction
+
+  // A node stopped in cycle t lowers its request in cycle t+1, so the scheduler can still grant
+  // it in that cycle, and a grant that it holds is 0 from cycle t+2.
+  function void sched_stop(input int k, input longint stop);
+    if (mem[k].lanes_pending && mem[k].stop_cycle == stop) begin
+      mem[k].lanes_granted = mbist_stop_lanes(k, stop);
+      mem[k].lanes_pending = 1'b0;
+    end
+    if (irq.grant[k] != 0) begin
+      irq.release_at[k]  = stop + 2;
+      irq.release_min[k] = stop + 2;
+    end else begin
+      irq.release_session(k);
+    end
+  endfunction
+
+  // a stop of the node's last request that the scheduler applies in its own cycle
+  function bit sched_stop_timed(input int k);
+    foreach (ctx.node_events[k].ids[i]) begin
+      int id = ctx.node_events[k].ids[i];
+      if (!ctx.events[id].value && ctx.events[id].sampled + 1 >= irq.request_cycle[k]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function void node_word(input int k, input longint latch, input longint cycle);
@@ -1345,7 +1440,7 @@ class enf_model_world;
     logic [8:0] flags;
     logic [8:0] flags_known;
     mem[k].advance(latch);
-    if (irq.request[k] != 0 && irq.release_at[k] == Never &&
+    if (irq.request[k] != 0 && irq.release_at[k] == Never && !sched_stop_timed(k) &&
         (!mem[k].session_open || mem[k].session_empty)) begin
       // a stop can come before the grant that the block gave, so the order is then open
       if (irq.grant[k] == 0 && irq.request_cycle[k] + 1 < latch) irq.pointer_known = 1'b0;
@@ -1998,7 +2093,7 @@ class enf_ref_model;
   // scheduler and interrupt sources brought up to the inputs processed so far
   function void irq_sync();
     foreach (worlds[i]) begin
-      worlds[i].irq.advance(next_cycle + 2, ctx.mem, ctx.fuse_open_until);
+      worlds[i].sched_advance(next_cycle + 2);
       worlds[i].take_grants();
       for (int k = 0; k < int'(node_count); k++) worlds[i].irq_node(k, next_cycle + k + 2);
     end

@@ -151,21 +151,29 @@ virtual class enf_test_mbist_base extends enf_test;
   task predict();
     register_launches();
     schedule.run();
-    // The model cannot know the grant of a session stopped before its end, which is none for a
-    // node stopped while it waited, so the stopped sessions take the grant from the schedule.
-    foreach (launches[i]) begin
-      for (int k = 0; k < int'(env.node_count); k++) begin
-        int unsigned granted;
-        if (!launches[i].nodes[k] || !schedule.request_cycle.exists(k)) continue;
-        granted = schedule.grant_cycle.exists(k) ? schedule.granted[k] : 0;
-        if (!schedule.grant_cycle.exists(k) && !schedule.stop_cycle.exists(k)) continue;
-        foreach (env.model.worlds[w]) begin
-          enf_mem_node state = env.model.worlds[w].mem[k];
-          if (state.indeterminate) state.lanes_granted = granted;
-        end
-      end
-    end
   endtask
+
+  // The cycle in which the engine of a node first sees its last disable or power-off, taken from
+  // the stimulus. The engine sees a disable in the cycle in which the node first samples it, and
+  // a power-off one cycle before the partition is held in reset.
+  function longint stop_edge(input int node);
+    longint edge_number = -1;
+    foreach (env.model.ctx.node_events[node].ids[i]) begin
+      int id = env.model.ctx.node_events[node].ids[i];
+      if (!env.model.ctx.events[id].value) edge_number = env.model.ctx.events[id].sampled;
+    end
+    return edge_number;
+  endfunction
+
+  // a page word that the model knows in full, seen in the last dump
+  function void expect_model_word(input int node, input int page, input int index,
+                                  input string what);
+    enf_mem_node state = mem(node);
+    enf_word_t care = state.page_care(page, index, longint'(cycle_count) + node + 2);
+    check(care == '1 && seen(node, page, index) == state.page_word(page, index), $sformatf(
+          "%s: node %0d page %0d word %0d is %h, the model %h (care %h)", what, node, page, index,
+          seen(node, page, index), state.page_word(page, index), care));
+  endfunction
 
   task register_launches();
     foreach (launches[i]) begin

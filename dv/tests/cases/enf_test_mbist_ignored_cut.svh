@@ -38,19 +38,16 @@ class enf_test_mbist_ignored_cut extends enf_test_mbist_ignored;
     open_sessions[Node] = 1'b0;
     env.settle();
 
-    // the cycle in which the engine stopped, from its last operation
-    stop = last_operation();
+    stop = stop_edge(Node);
     register_launches();
     schedule.stop(Node, stop);
     predict();
-    if (!power_off) begin
-      foreach (env.model.worlds[w])
-      env.model.worlds[w].mem[Node].resolve_stop(stop - schedule.lane_start[Node]);
-    end else begin
-      configure_node();
-    end
+    if (power_off) configure_node();
     dump_state(1 << Node, what, 1'b1);
     check_trace(what);
+    check(last_operation() <= stop, $sformatf(
+          "%s: the lanes operated in cycle %0d after the stop in cycle %0d", what, last_operation(),
+          stop));
 
     // a power-off clears what the ignored packet reported, a disable keeps it
     status = seen(Node, 0, 1);

@@ -58,22 +58,15 @@ class enf_test_mbist_power extends enf_test_mbist_base;
     open_sessions[Node] = 1'b0;
     wait_sessions(what);
 
-    // the cycle in which the engine stopped, from its last operation
-    stop = last_operation(Node);
+    stop = stop_edge(Node);
     register_launches();
     schedule.stop(Node, stop);
     predict();
-    if (!power_off) begin
-      longint cutoff = stop - schedule.lane_start[Node];
-      foreach (env.model.worlds[w]) env.model.worlds[w].mem[Node].resolve_stop(cutoff);
-    end
     dump_state(1 << Node | 1 << Other | 1 << Waiter, what);
-
-    // A power-off stops the engine with no cycle that the ports show, so the waiting node may
-    // start a cycle or two apart from the disable's timing.
-    start_tolerance = power_off ? 2 : 0;
     check_trace(what);
-    start_tolerance = 0;
+    check(last_operation(Node) <= stop, $sformatf(
+          "%s: node %0d operated in cycle %0d after its stop in cycle %0d", what, Node,
+          last_operation(Node), stop));
     check(schedule.first_operation(Waiter, 0) > stop, $sformatf(
           "%s: the waiting node was expected to start after the stop in cycle %0d", what, stop));
     env.apb.transfer(1'b0, 16'h0054, '0, result);
@@ -168,9 +161,10 @@ class enf_test_mbist_power extends enf_test_mbist_base;
     open_sessions[Node] = 1'b0;
     wait_sessions("disable while waiting for a grant");
     register_launches();
-    schedule.stop(Node, schedule.request_cycle[Node] + 1);
+    schedule.stop(Node, stop_edge(Node));
     predict();
-    foreach (env.model.worlds[w]) env.model.worlds[w].mem[Node].resolve_stop(-1);
+    check(!schedule.grant_cycle.exists(Node), $sformatf(
+          "disable while waiting for a grant: the schedule grants node %0d before its stop", Node));
     dump_state(1 << Node | 1 << Other, "disable while waiting for a grant");
     check_trace("disable while waiting for a grant");
     check(seen(Node, 4, 1) [12:9] == CMD_ERR_STOPPED && seen(Node, 4, 1) [23:16] == 8'd2 && seen(
@@ -193,7 +187,6 @@ class enf_test_mbist_power extends enf_test_mbist_base;
 
     // a disable after the last done pulse stops nothing and records no error
     env.begin_case("disable after the last done pulse");
-    tested_before = seen(Node, 4, 3);
     start_mbist(Node, 32'h1, setup);
     predict();
     begin
@@ -207,16 +200,12 @@ class enf_test_mbist_power extends enf_test_mbist_base;
     wait_sessions("disable after the last done pulse");
     dump_state(1 << Node, "disable after the last done pulse");
     check_trace("disable after the last done pulse");
-    check(seen(Node, 4, 1) [23:16] == 8'd2 && seen(Node, 4, 1) [7:6] == 2'b10 && seen(Node, 4, 3
-          ) == (tested_before | 32'h1), $sformatf(
-          "disable after the last done pulse: MBIST state %h tested %h",
-          seen(
-              Node, 4, 1
-          ),
-          seen(
-              Node, 4, 3
-          )
-          ));
+    check(stop_edge(Node) > schedule.fall_cycle[Node] - 2, $sformatf(
+          "disable after the last done pulse: disable seen in cycle %0d, last done pulse in %0d",
+          stop_edge(Node), schedule.fall_cycle[Node] - 2));
+    for (int index = 1; index <= 4; index++) begin
+      expect_model_word(Node, 4, index, "disable after the last done pulse");
+    end
 
     // a final power cycle leaves a state that the model knows exactly
     env.begin_case("final power cycle");

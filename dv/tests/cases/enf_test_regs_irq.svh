@@ -198,7 +198,7 @@ class enf_test_regs_irq extends enf_test_fuse;
   endtask
 
   // Disables both nodes of the pair and enables them again. A frame lets the model see the stop,
-  // which it then settles as a stop before any memory completed.
+  // which it must take as a stop with error 7.
   task stop_by_disable();
     logic [MaxNodeCount-1:0] enables = env.driver.enable_state;
     foreach (pair[i]) enables[pair[i]] = 1'b0;
@@ -210,9 +210,9 @@ class enf_test_regs_irq extends enf_test_fuse;
     env.settle();
     model_sync();
     foreach (pair[i]) begin
-      check(env.model.mem_node(pair[i]).indeterminate, $sformatf(
+      enf_mem_node state = env.model.mem_node(pair[i]);
+      check(!state.session_open && state.last_error == CMD_ERR_STOPPED, $sformatf(
             "the model did not see the session of node %0d stop", pair[i]));
-      foreach (env.model.worlds[w]) env.model.worlds[w].mem[pair[i]].resolve_stop(-1);
     end
   endtask
 
