@@ -101,19 +101,37 @@ repair commands. An open session takes its lane count from its grant. When the
 grant cycle is known, the model builds the session's lane plan from the memory
 sizes and the March program and releases the grant in the cycle after the
 request falls, two cycles after the last done pulse. The grant cycle is known
-while the pointer is known, no earlier grant can have fallen unseen, no repair
-command has held the grants and no session has been stopped since the
-scheduler was last idle. Otherwise the model learns that a session ended only
-when the test has seen it end, and gives the grants that follow a release at
-that point, in ring order from the pointer. A grant whose choice could depend
-on that delay leaves the pointer open until a grant with a single candidate
-sets it again. ``BIST_STATUS`` is compared in full, in the cycle in which the
-APB read or the check stage of the controller frame takes it, while no request
-is outstanding, and with requests outstanding as long as every grant has a
-known cycle or none can have fallen yet (its request cycle plus 13 cycles plus
-the operations of its longest memory), the pointer is known, no repair command
-may hold the grants and no requesting node has been disabled or powered off
-without the model having applied it. Otherwise only the pointer is compared.
+while the pointer is known, no earlier grant can have fallen unseen and no
+repair command has held the grants. Otherwise the model learns that a session
+ended only when the test has seen it end, and gives the grants that follow a
+release at that point, in ring order from the pointer. A grant whose choice
+could depend on that delay leaves the pointer open until a grant with a single
+candidate sets it again.
+
+A disable or a power-off stops a session in cycle t, the cycle in which the
+node first samples the disable or the first synchronizer edge of the
+power-off. The model takes t from the stimulus and applies it to the scheduler
+in cycle order, before it decides cycle t+2: the node still requests in cycle
+t, so it can be granted in cycle t+1, its request is 0 from cycle t+1 and a
+grant that it holds is 0 from cycle t+2. A stop that reaches the scheduler
+model after that point fails the test. The session's outcome follows from its
+grant. A disable up to the last done pulse keeps the records and done pulses
+of cycle t and earlier, records command error 7 and leaves on page 4 the lanes
+of a grant that the node held by cycle t, and a later disable stops nothing. A
+power-off keeps only the unrepairable flags of the results that the BIRAs
+delivered by cycle t, five cycles after their done pulses. A session without
+memories that a disable stops in its counting cycle records error 7 and stays
+in progress for two more cycles. The model settles a stop when the next word
+reaches the node, and it fails the test when it cannot yet tell whether the
+node was granted early enough to have a record by cycle t, which needs a word
+within a few cycles of the stop at a node past node 11.
+
+``BIST_STATUS`` is compared in full, in the cycle in which the APB read or the
+check stage of the controller frame takes it, while no request is
+outstanding, and with requests outstanding as long as every grant has a known
+cycle or none can have fallen yet (its request cycle plus 13 cycles plus the
+operations of its longest memory), the pointer is known and no repair command
+may hold the grants. Otherwise only the pointer is compared.
 The node interrupt bits are set from the rising edges of the model's flags,
 from the command error count and from ``results_lost``. A bit whose flag the
 model cannot know yet is left open until it rises. The BIST idle event is set when the last grant is released.
@@ -1371,7 +1389,17 @@ The findings of the design review keep their tests in the review tables.
        with ``STATUS`` read inside each packet) and
        ``top_mbist_ignored_cut`` (ignored STREAM packets cut by a disable
        and by a power-off before and after the first prefix word, and an
-       ignored CAPTURE cut by a power-off).
+       ignored CAPTURE cut by a power-off). ``top_mbist_power`` also
+       disables a node after its last done pulse and compares the node's
+       MBIST state with the model in full. ``top_mbist_stop_status`` reads
+       ``BIST_STATUS`` every few cycles while a waiting node and two testing
+       nodes under a cap of three are stopped by disables and a power-off,
+       and in the cycles after a disable that frees the lanes of a waiting
+       node which is disabled one cycle later, so that its grant meets its
+       stop. Every read must match the model in full.
+       ``top_mbist_stop_empty`` disables a node in the counting cycle of a
+       session without memories, which records error 7, and one cycle later,
+       which records nothing.
      - in make test
    * - MBIST, BIRA and soft repair
      - ``top_mbist_repair`` on the default build and ``nobira_mbist_repair``

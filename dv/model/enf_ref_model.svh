@@ -1219,7 +1219,8 @@ class enf_model_world;
   // The outcome of a disable or power-off that the engine first sees in cycle t, from the
   // session's grant. A disable after the last done pulse stops nothing. Without a grant by cycle
   // t+1 the lanes never started, and a grant after the scheduler horizon starts its lanes too
-  // late for any record by cycle t when the horizon is at most ten cycles short of it.
+  // late for any record by cycle t when the horizon is at most ten cycles short of it. Where a
+  // repair command or an unknown pointer leaves the grants inexact, the outcome stays open.
   function void mbist_stop(input int k, input longint stop, input bit powered_off,
                            input longint horizon);
     enf_mem_node node = mem[k];
@@ -1230,6 +1231,10 @@ class enf_model_world;
     end
     sched_advance(horizon);
 
+    if (irq.was_granted(k) ? !irq.grant_exact[k] : irq.unsure || !irq.pointer_known) begin
+      if (!powered_off) node.stop_session();
+      return;
+    end
     if (irq.was_granted(k)) begin
       longint lane_start = irq.grant_cycle[k] + 2;
       enf_lane_plan plan = node.lane_plan(node.outcome, irq.grant_lanes[k]);
@@ -1291,6 +1296,9 @@ class enf_model_world;
   // A node stopped in cycle t lowers its request in cycle t+1, so the scheduler can still grant
   // it in that cycle, and a grant that it holds is 0 from cycle t+2.
   function void sched_stop(input int k, input longint stop);
+    if (irq.grant[k] != 0 ? !irq.grant_exact[k] : irq.unsure || !irq.pointer_known) begin
+      irq.unsure = 1'b1;
+    end
     if (mem[k].lanes_pending && mem[k].stop_cycle == stop) begin
       mem[k].lanes_granted = mbist_stop_lanes(k, stop);
       mem[k].lanes_pending = 1'b0;

@@ -347,8 +347,9 @@ class enf_irq_model;
     end
   endfunction
 
-  // One decision of the scheduler in this cycle: returns 1 with a grant, else the next cycle in
-  // which a decision can change.
+  // The grant of this cycle: returns 1 with a grant, else the next cycle in which a grant can
+  // come. The block decides it in the cycle before, with the cap and the lanes in use of that
+  // cycle, so a grant that is 0 from cycle c frees its lanes for a grant in cycle c+1.
   function bit decide(input longint cycle, input enf_mem_context mem, input longint hold_until,
                       output longint next_change);
     int unsigned limit = mem.cap_at(cycle - 1);
@@ -357,10 +358,10 @@ class enf_irq_model;
     int unsigned lanes;
     longint latest = 0;
     bit found = 1'b0;
-    release_due(cycle);
+    release_due(cycle - 1);
     next_change = Never;
     for (int unsigned k = 0; k < node_count; k++) begin
-      if (grant[k] != 0 && release_at[k] < next_change) next_change = release_at[k];
+      if (grant[k] != 0 && release_at[k] + 1 < next_change) next_change = release_at[k] + 1;
     end
     for (int unsigned step = 0; step < node_count; step++) begin
       int unsigned k = (pointer + step) % node_count;
@@ -374,7 +375,10 @@ class enf_irq_model;
       end
     end
     held = cycle < hold_until;
-    if (!found) return 1'b0;
+    if (!found) begin
+      release_due(cycle);
+      return 1'b0;
+    end
     lanes = request[chosen] < limit ? request[chosen] : limit;
     if (held || lanes_in_use() + lanes > limit) begin
       // the block may leave this state at the earliest release of a grant
@@ -387,6 +391,7 @@ class enf_irq_model;
       end
       if (earliest < unblock_min) unblock_min = earliest;
       if (held && hold_until < next_change) next_change = hold_until;
+      release_due(cycle);
       return 1'b0;
     end
     if (count == 1) pointer_known = 1'b1;
@@ -404,6 +409,7 @@ class enf_irq_model;
     end
     pointer = (chosen + 1) % node_count;
     unblock_min = Never;
+    release_due(cycle);
     return 1'b1;
   endfunction
 

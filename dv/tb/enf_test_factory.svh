@@ -206,6 +206,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_mbist_ignored_cut mbist_ignored_cut = new(env);
       return mbist_ignored_cut;
     end
+    "top_mbist_stop_status", "top_mbist_stop_empty": begin
+      enf_test_mbist_stop mbist_stop = new(env, name);
+      return mbist_stop;
+    end
     "top_mbist_example": begin
       enf_test_mbist_example mbist_example = new(env, name);
       return mbist_example;
