@@ -93,20 +93,21 @@ cycle from its first access cycle on, so no write can arrive for a cycle that
 it has already passed.
 
 Each candidate world also holds the test scheduler and the interrupt sources.
-An accepted MBIST session with memories raises its request two cycles after
-the cycle in which its trailer is delivered, and the scheduler model grants
-one request a cycle to the first requesting node at or after the round-robin
-pointer, within the cap in force in the cycle before the grant and outside
-repair commands. An open session takes its lane count from its grant. When the
-grant cycle is known, the model builds the session's lane plan from the memory
-sizes and the March program and releases the grant in the cycle after the
-request falls, two cycles after the last done pulse. The grant cycle is known
-while the pointer is known, no earlier grant can have fallen unseen and no
-repair command has held the grants. Otherwise the model learns that a session
-ended only when the test has seen it end, and gives the grants that follow a
-release at that point, in ring order from the pointer. A grant whose choice
-could depend on that delay leaves the pointer open until a grant with a single
-candidate sets it again.
+An accepted MBIST session with memories raises its request two cycles after the
+cycle in which its trailer is delivered, and the scheduler model grants one
+request a cycle to the first requesting node at or after the round-robin
+pointer, within the cap and the lanes in use of the cycle before the grant and
+outside repair commands, so the lanes of a grant that is 0 from cycle c serve
+another node from cycle c+1. An open session takes its lane count from its
+grant. When the grant cycle is known, the model builds the session's lane plan
+from the memory sizes and the March program and releases the grant in the cycle
+after the request falls, two cycles after the last done pulse. The grant cycle
+is known while the pointer is known, no earlier grant can have fallen unseen
+and no repair command has held the grants. Otherwise the model learns that a
+session ended only when the test has seen it end, and gives the grants that
+follow a release at that point, in ring order from the pointer. A grant whose
+choice could depend on that delay leaves the pointer open until a grant with a
+single candidate sets it again.
 
 A disable or a power-off stops a session in cycle t, the cycle in which the
 node first samples the disable or the first synchronizer edge of the
@@ -124,7 +125,9 @@ memories that a disable stops in its counting cycle records error 7 and stays
 in progress for two more cycles. The model settles a stop when the next word
 reaches the node, and it fails the test when it cannot yet tell whether the
 node was granted early enough to have a record by cycle t, which needs a word
-within a few cycles of the stop at a node past node 11.
+within a few cycles of the stop at a node past node 11. Where a repair command
+or an open pointer leaves the grant without a known cycle, the outcome of the
+stop stays open.
 
 ``BIST_STATUS`` is compared in full, in the cycle in which the APB read or the
 check stage of the controller frame takes it, while no request is
@@ -1394,9 +1397,11 @@ The findings of the design review keep their tests in the review tables.
        MBIST state with the model in full. ``top_mbist_stop_status`` reads
        ``BIST_STATUS`` every few cycles while a waiting node and two testing
        nodes under a cap of three are stopped by disables and a power-off,
-       and in the cycles after a disable that frees the lanes of a waiting
-       node which is disabled one cycle later, so that its grant meets its
-       stop. Every read must match the model in full.
+       in the cycles after a stop that frees the lanes of a waiting node
+       which is stopped one cycle later (a disable and a power-off in both
+       orders), and in the cycles after a grant falls at the end of a session
+       and a waiting node takes its lanes. Every read must match the model in
+       full.
        ``top_mbist_stop_empty`` disables a node in the counting cycle of a
        session without memories, which records error 7, and one cycle later,
        which records nothing.

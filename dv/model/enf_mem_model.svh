@@ -781,7 +781,7 @@ class enf_mem_node;
   function void stop_empty_session(input longint stop);
     if (stop != session_start) return;
     record_error(CMD_ERR_STOPPED);
-    stop_cycle = stop;
+    stop_cycle   = stop;
     session_last = session_start + 3;
   endfunction
 
@@ -805,17 +805,17 @@ class enf_mem_node;
   // A power-off in a session with memories. The results that the BIRAs delivered five cycles after
   // their done pulses, by the cycle before the partition reset, have set the always-on flags. The
   // cutoff counts from the start of the lanes.
-  function void power_off_flags(input longint stop, input longint cutoff,
-                                input int unsigned lanes);
+  function void power_off_flags(input longint stop, input longint cutoff, input int unsigned lanes);
     enf_lane_plan plan = lane_plan(outcome, lanes);
     if (!session_open) return;
     if (mem_enable_bira) begin
       foreach (outcome[i]) begin
         int unsigned m = outcome[i].memory;
-        if (plan.done_cycle(m) + 5 <= cutoff && !outcome[i].result.repairable) unrepairable[m] = 1'b1;
+        if (plan.done_cycle(m) + 5 <= cutoff && !outcome[i].result.repairable)
+          unrepairable[m] = 1'b1;
       end
     end
-    stop_cycle = stop;
+    stop_cycle   = stop;
     session_open = 1'b0;
     outcome.delete();
   endfunction

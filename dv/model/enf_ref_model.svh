@@ -1247,8 +1247,8 @@ class enf_model_world;
     end
 
     if (irq.sched_cycle < stop - 10) begin
-      $error("model: node %0d stopped in cycle %0d with the scheduler known only to cycle %0d",
-             k, stop, irq.sched_cycle);
+      $error("model: node %0d stopped in cycle %0d with the scheduler known only to cycle %0d", k,
+             stop, irq.sched_cycle);
       if (!powered_off) node.stop_session();
       irq.stopped(k);
       return;
@@ -1282,7 +1282,8 @@ class enf_model_world;
       foreach (ctx.node_events[k].ids[i]) begin
         int id = ctx.node_events[k].ids[i];
         longint cycle = ctx.events[id].sampled;
-        if (ctx.events[id].value || cycle + 1 > horizon || cycle + 1 < irq.request_cycle[k]) continue;
+        if (ctx.events[id].value || cycle + 1 > horizon || cycle + 1 < irq.request_cycle[k])
+          continue;
         if (irq.grant[k] != 0 && irq.release_at[k] <= cycle + 2) continue;
         if (cycle < stop) begin
           stop = cycle;

@@ -169,10 +169,21 @@ virtual class enf_test_mbist_base extends enf_test;
   function void expect_model_word(input int node, input int page, input int index,
                                   input string what);
     enf_mem_node state = mem(node);
-    enf_word_t care = state.page_care(page, index, longint'(cycle_count) + node + 2);
+    enf_word_t   care = state.page_care(page, index, longint'(cycle_count) + node + 2);
     check(care == '1 && seen(node, page, index) == state.page_word(page, index), $sformatf(
-          "%s: node %0d page %0d word %0d is %h, the model %h (care %h)", what, node, page, index,
-          seen(node, page, index), state.page_word(page, index), care));
+          "%s: node %0d page %0d word %0d is %h, the model %h (care %h)",
+          what,
+          node,
+          page,
+          index,
+          seen(
+              node, page, index
+          ),
+          state.page_word(
+              page, index
+          ),
+          care
+          ));
   endfunction
 
   task register_launches();

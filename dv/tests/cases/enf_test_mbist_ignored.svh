@@ -175,8 +175,11 @@ class enf_test_mbist_ignored extends enf_test_mbist_base;
     dump_state(1 << Node, what, 1'b1);
     check_trace(what);
     check(last_operation() <= stop, $sformatf(
-          "%s: the lanes operated in cycle %0d after the stop in cycle %0d", what, last_operation(),
-          stop));
+          "%s: the lanes operated in cycle %0d after the stop in cycle %0d",
+          what,
+          last_operation(),
+          stop
+          ));
     check(seen(Node, 0, 1) [21] && !seen(Node, 0, 1) [12] && seen(Node, 4, 1
           ) [12:9] == CMD_ERR_STOPPED, $sformatf(
           "%s: status %h, command error word %h, expected stream_error, no invalid index and a stop",

@@ -46,8 +46,11 @@ class enf_test_mbist_ignored_cut extends enf_test_mbist_ignored;
     dump_state(1 << Node, what, 1'b1);
     check_trace(what);
     check(last_operation() <= stop, $sformatf(
-          "%s: the lanes operated in cycle %0d after the stop in cycle %0d", what, last_operation(),
-          stop));
+          "%s: the lanes operated in cycle %0d after the stop in cycle %0d",
+          what,
+          last_operation(),
+          stop
+          ));
 
     // a power-off clears what the ignored packet reported, a disable keeps it
     status = seen(Node, 0, 1);

@@ -65,8 +65,14 @@ class enf_test_mbist_power extends enf_test_mbist_base;
     dump_state(1 << Node | 1 << Other | 1 << Waiter, what);
     check_trace(what);
     check(last_operation(Node) <= stop, $sformatf(
-          "%s: node %0d operated in cycle %0d after its stop in cycle %0d", what, Node,
-          last_operation(Node), stop));
+          "%s: node %0d operated in cycle %0d after its stop in cycle %0d",
+          what,
+          Node,
+          last_operation(
+              Node
+          ),
+          stop
+          ));
     check(schedule.first_operation(Waiter, 0) > stop, $sformatf(
           "%s: the waiting node was expected to start after the stop in cycle %0d", what, stop));
     env.apb.transfer(1'b0, 16'h0054, '0, result);
@@ -202,7 +208,11 @@ class enf_test_mbist_power extends enf_test_mbist_base;
     check_trace("disable after the last done pulse");
     check(stop_edge(Node) > schedule.fall_cycle[Node] - 2, $sformatf(
           "disable after the last done pulse: disable seen in cycle %0d, last done pulse in %0d",
-          stop_edge(Node), schedule.fall_cycle[Node] - 2));
+          stop_edge(
+              Node
+          ),
+          schedule.fall_cycle[Node] - 2
+          ));
     for (int index = 1; index <= 4; index++) begin
       expect_model_word(Node, 4, index, "disable after the last done pulse");
     end

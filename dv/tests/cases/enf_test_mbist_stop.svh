@@ -43,11 +43,19 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
     model_sync();
     env.model.bist_status_at(longint'(result.complete_edge) - 1, expected, care);
     check(result.completed && !result.slverr && care == '1 && result.rdata == expected, $sformatf(
-          "%s: BIST_STATUS read in cycle %0d gives %08h, the model %08h (care %08h)", what,
-          result.complete_edge - 1, result.rdata, expected, care));
+          "%s: BIST_STATUS read in cycle %0d gives %08h, the model %08h (care %08h)",
+          what,
+          result.complete_edge - 1,
+          result.rdata,
+          expected,
+          care
+          ));
     check(setup_edge == 0 || longint'(result.complete_edge) == setup_edge + 1, $sformatf(
-          "%s: BIST_STATUS read set up at edge %0d completed at edge %0d", what, setup_edge,
-          result.complete_edge));
+          "%s: BIST_STATUS read set up at edge %0d completed at edge %0d",
+          what,
+          setup_edge,
+          result.complete_edge
+          ));
     if (care == '1) reads_exact++;
     if (care == '1 && (expected[15:9] != '0 || expected[16])) reads_busy++;
   endtask
@@ -67,8 +75,11 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
     enables[node] = value;
     env.apb.transfer(1'b1, 16'h0030, enables[31:0], result, setup_edge, 1'b1);
     check(result.completed && !result.slverr && longint'(result.complete_edge) == setup_edge + 1,
-          $sformatf("NODE_ENABLE write set up at edge %0d completed at edge %0d", setup_edge,
-                    result.complete_edge));
+          $sformatf(
+          "NODE_ENABLE write set up at edge %0d completed at edge %0d",
+          setup_edge,
+          result.complete_edge
+          ));
     env.model.enable_event(longint'(result.complete_edge) + 1, node, value);
     env.driver.enable_written = enables;
     env.driver.enable_state = enables;
@@ -87,8 +98,11 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
     @(negedge env.vif.clk);
     #1;
     check(longint'(cycle_count) + 2 <= edge_number, $sformatf(
-          "power change of node %0d planned for edge %0d, already at %0d", node, edge_number,
-          cycle_count));
+          "power change of node %0d planned for edge %0d, already at %0d",
+          node,
+          edge_number,
+          cycle_count
+          ));
     env.driver.push_idle(int'(edge_number - longint'(cycle_count) - 2));
     env.driver.push_power(node, value);
     env.driver.push_idle(1);
@@ -102,7 +116,7 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
   // third waits behind it for one. A disable stops the waiting second node, which lets the third
   // in, then a disable stops the first node and a power-off the third in their tests.
   task stops_under_cap();
-    string what = "stops under the cap";
+    string  what = "stops under the cap";
     longint start;
     env.begin_case(what);
     set_cap(3);
@@ -150,8 +164,11 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
   // its own stop in cycle t+1 meets that grant. One of the two stops is a disable through APB and
   // the other a power-off, because two APB writes cannot take effect in consecutive cycles.
   task stop_at_grant(input bit disable_first, input int first_read);
-    string what = $sformatf("%s in the cycle before the grant, reads from t+%0d",
-                            disable_first ? "power-off" : "disable", first_read);
+    string what = $sformatf(
+        "%s in the cycle before the grant, reads from t+%0d",
+        disable_first ? "power-off" : "disable",
+        first_read
+    );
     longint stop;
     env.begin_case(what);
     set_cap(3);
@@ -170,8 +187,17 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
       read_status($sformatf("%s, cycle t+%0d", what, offset), stop + offset);
     end
     check(stop_edge(First) == stop && stop_edge(Waiter) == stop + 1, $sformatf(
-          "%s: stops in cycles %0d and %0d, planned for %0d and %0d", what, stop_edge(First),
-          stop_edge(Waiter), stop, stop + 1));
+          "%s: stops in cycles %0d and %0d, planned for %0d and %0d",
+          what,
+          stop_edge(
+              First
+          ),
+          stop_edge(
+              Waiter
+          ),
+          stop,
+          stop + 1
+          ));
     env.driver.push_idle(20);
     env.driver.push_power(disable_first ? Waiter : First, 1'b1);
     env.driver.wait_idle();
@@ -194,7 +220,7 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
   // Without a stop, the first node's grant is 0 two cycles after its request falls, and the
   // waiting node can hold the freed lanes from the cycle after.
   task hand_over(input int first_read);
-    string what = $sformatf("grant handed over, reads from the request fall +%0d", first_read);
+    string  what = $sformatf("grant handed over, reads from the request fall +%0d", first_read);
     longint fall;
     env.begin_case(what);
     set_cap(3);
@@ -206,8 +232,11 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
       read_status($sformatf("%s, cycle +%0d", what, offset), fall + offset);
     end
     check(schedule.grant_cycle[Waiter] == fall + 2, $sformatf(
-          "%s: the schedule grants the waiting node in cycle %0d, the request falls in %0d", what,
-          schedule.grant_cycle[Waiter], fall));
+          "%s: the schedule grants the waiting node in cycle %0d, the request falls in %0d",
+          what,
+          schedule.grant_cycle[Waiter],
+          fall
+          ));
     wait_sessions(what);
     dump_state(1 << First | 1 << Waiter, what);
     check_trace(what);
@@ -216,8 +245,9 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
   // A session without memories counts them in the cycle after its trailer. A disable that the
   // engine first sees in that cycle stops it, and one a cycle later finds it over.
   task empty_stop(input int offset);
-    string what = $sformatf("session without memories, disable in the counting cycle%s",
-                            offset == 0 ? "" : " +1");
+    string what = $sformatf(
+        "session without memories, disable in the counting cycle%s", offset == 0 ? "" : " +1"
+    );
     enf_packet packet = mbist_packet(DEST_UNICAST, Empty, 32'h8000_0000, setup(1));
     enf_tp_mark mark;
     longint header;
@@ -228,24 +258,39 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
     errors = mem(Empty).error_count;
     @(negedge env.vif.clk);
     #1;
-    header = longint'(cycle_count) + 2 + 24;
+    header  = longint'(cycle_count) + 2 + 24;
     trailer = header + longint'(packet.length) + 1;
     env.driver.push_idle(24);
     mark = env.send(packet, 0);
     env.driver.push_idle(40);
     enable_at(trailer + Empty + offset, Empty, 1'b0);
-    check(mark.driven && longint'(mark.sample_edge) == header &&
-          stop_edge(Empty) == trailer + Empty + 2 + offset, $sformatf(
-          "%s: header at edge %0d and disable seen in cycle %0d, planned for %0d and %0d", what,
-          mark.sample_edge, stop_edge(Empty), header, trailer + Empty + 2 + offset));
+    check(mark.driven && longint'(mark.sample_edge) == header && stop_edge(Empty
+          ) == trailer + Empty + 2 + offset, $sformatf(
+          "%s: header at edge %0d and disable seen in cycle %0d, planned for %0d and %0d",
+          what,
+          mark.sample_edge,
+          stop_edge(
+              Empty
+          ),
+          header,
+          trailer + Empty + 2 + offset
+          ));
     repeat (10) @(negedge env.vif.clk);
     set_enable(Empty, 1'b1);
     dump_state(1 << Empty, what);
     expect_model_word(Empty, 4, 1, what);
-    check(mem(Empty).error_count == errors + (offset == 0) && (offset != 0 ||
-          mem(Empty).last_error == CMD_ERR_STOPPED), $sformatf(
-          "%s: the model counts %0d command errors, last %0d, after %0d", what,
-          mem(Empty).error_count, mem(Empty).last_error, errors));
+    check(mem(Empty).error_count == errors + (offset == 0) && (offset != 0 || mem(Empty
+          ).last_error == CMD_ERR_STOPPED), $sformatf(
+          "%s: the model counts %0d command errors, last %0d, after %0d",
+          what,
+          mem(
+              Empty
+          ).error_count,
+          mem(
+              Empty
+          ).last_error,
+          errors
+          ));
   endtask
 
   task body();
@@ -266,7 +311,10 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
     hand_over(1);
     check(reads_busy >= 20, $sformatf(
           "only %0d BIST_STATUS reads in full while sessions requested", reads_busy));
-    note($sformatf("BIST_STATUS compared in full %0d times, %0d of them with sessions requesting",
-                   reads_exact, reads_busy));
+    note($sformatf(
+         "BIST_STATUS compared in full %0d times, %0d of them with sessions requesting",
+         reads_exact,
+         reads_busy
+         ));
   endtask
 endclass
