@@ -346,6 +346,9 @@ class enf_model_world;
   longint ring_packet;
   int ring_owner;
   enf_source_e ring_source;
+  bit ring_made;
+  bit stall_trailer_waits;
+  bit deferred_trailer;
 
   // egress
   bit egress_return;
@@ -426,6 +429,9 @@ class enf_model_world;
     port_mismatch = "";
     stage = 0;
     ring_valid = 1'b0;
+    ring_made = 1'b0;
+    stall_trailer_waits = 1'b0;
+    deferred_trailer = 1'b0;
     egress_return = 1'b0;
     egress_crc = 0;
     egress_source = SRC_TEST_PORT;
@@ -496,6 +502,9 @@ class enf_model_world;
     other.ring_packet = ring_packet;
     other.ring_owner = ring_owner;
     other.ring_source = ring_source;
+    other.ring_made = ring_made;
+    other.stall_trailer_waits = stall_trailer_waits;
+    other.deferred_trailer = deferred_trailer;
     other.egress_return = egress_return;
     other.egress_crc = egress_crc;
     other.egress_source = egress_source;
@@ -533,6 +542,7 @@ class enf_model_world;
         ownership_errors != other.ownership_errors || framing_errors != other.framing_errors ||
         last_code != other.last_code || last_header != other.last_header ||
         credits != other.credits || axis_waits != other.axis_waits ||
+        stall_trailer_waits != other.stall_trailer_waits ||
         port_mismatch != other.port_mismatch ||
         stage != other.stage || egress_return != other.egress_return ||
         egress_crc != other.egress_crc || port_source != other.port_source ||
@@ -797,6 +807,25 @@ class enf_model_world;
     return !ctx.lock_valid || ctx.lock_owner == port;
   endfunction
 
+  // the port that the grant rule picks at a ring with no owner, under a given lock
+  function enf_owner_e grant_under(input enf_model_input_t in, input bit lock_valid,
+                                   input logic [1:0] lock_owner);
+    bit tap_offers = in.tap_free ? in.other_valid && in.other_source == SRC_TAP : in.tap_must;
+    if (owner != OWNER_NONE) return owner;
+    if (in.tp_valid && (!lock_valid || lock_owner == OWNER_TEST_PORT)) return OWNER_TEST_PORT;
+    if (tap_offers && (!lock_valid || lock_owner == OWNER_TAP)) return OWNER_TAP;
+    if (in.axis_offered && (!lock_valid || lock_owner == OWNER_AXIS)) return OWNER_AXIS;
+    return OWNER_NONE;
+  endfunction
+
+  // whether the owner's idle cycle completes a given release time
+  function bit releases_under(input enf_model_input_t in, input int unsigned release_time);
+    if (owner == OWNER_NONE || in_packet || in.other_valid) return 1'b0;
+    if (discarding && discard_source == SRC_TEST_PORT) return 1'b0;
+    if (!owner_idle(in)) return 1'b0;
+    return release_count + 1 >= (release_time == 0 ? 1 : release_time);
+  endfunction
+
   function void port_fault(input longint cycle, input string text);
     if (port_mismatch == "") port_mismatch = $sformatf("edge %0d: %s", cycle, text);
   endfunction
@@ -810,18 +839,22 @@ class enf_model_world;
     bit axis_seen = in.other_valid && in.other_source == SRC_AXIS;
     bit axis_may;
     bit axis_must;
-    int strict_credits = credits;
-    int loose_credits = credits + int'(in.credit_returned);
     bit needs_credit;
 
     // ready of the AXI4-Stream port under the credit rule
     if (in_packet && port_source == SRC_AXIS) needs_credit = header[19];
     else if (discarding && discard_source == SRC_AXIS) needs_credit = 1'b0;
     else needs_credit = in.axis_data[19];
-    axis_may = in.axis_offered && (!needs_credit || loose_credits > 0);
-    axis_must = in.axis_offered && (!needs_credit || strict_credits > 0);
+    axis_may = in.axis_offered && (!needs_credit || credit_held());
+    axis_must = axis_may;
     if (!in_packet && !discarding && in.axis_data[19] &&
         header_error(in.axis_data, node_count) != ERR_NONE) begin
+      axis_must = 1'b0;
+    end
+
+    // a stall trailer that waits for a credit holds the port off until it is placed
+    if (stall_trailer_waits) begin
+      axis_may = 1'b0;
       axis_must = 1'b0;
     end
 
@@ -871,20 +904,30 @@ class enf_model_world;
         if (tap_seen) port_fault(cycle, "TAP bridge word taken while AXI4-Stream owns the ring");
         if (axis_seen && !axis_may) port_fault(cycle, "AXI4-Stream word taken with no egress credit");
         if (!axis_seen && axis_must) begin
-          port_fault(cycle, $sformatf("axis_in_tready low for the owner with %0d credits", strict_credits));
+          port_fault(cycle, $sformatf("axis_in_tready low for the owner with %0d credits", credits));
         end
       end
     endcase
     if (axis_seen || !in.axis_offered) axis_waits = 1'b0;
   endfunction
 
-  // credits spent by a returning AXI4-Stream word that entered the ring, and returned one cycle
-  // after the transfer on axis_out
+  // A credit whose pulse came in the cycle before the decision is not held yet: the count is
+  // updated one cycle after each pulse, and only the count decides.
+  function bit credit_held();
+    return credits > 0;
+  endfunction
+
+  // Every word of a returning AXI4-Stream packet that enters the ring spends a credit. The
+  // trailer that the ingress makes at a stall closure is such a word, because the egress sends
+  // it on axis_out as well.
+  function bit spends_credit();
+    if (!ring_valid || ring_source != SRC_AXIS || port_source != SRC_AXIS) return 1'b0;
+    return ring_kind == KIND_HEADER ? ring_data[19] : header[19];
+  endfunction
+
+  // credits returned one cycle after the transfer on axis_out
   function void credit_update(input enf_model_input_t in);
-    if (ring_valid && ring_source == SRC_AXIS && port_source == SRC_AXIS &&
-        (ring_kind == KIND_HEADER ? ring_data[19] : header[19])) begin
-      credits--;
-    end
+    if (spends_credit()) credits--;
     if (in.credit_returned) credits++;
   endfunction
 
@@ -899,7 +942,23 @@ class enf_model_world;
     ctx.log_setup($sformatf("clear %0d", cycle), cycle, why, -1);
   endfunction
 
+  // The stall trailer of a returning AXI4-Stream packet needs a credit. With none held it waits,
+  // and the port is held off until the first cycle with a credit.
+  function bit stall_trailer_delayed();
+    return port_source == SRC_AXIS && header[19] && !credit_held();
+  endfunction
+
+  function void stall_trailer(input longint cycle);
+    stall_trailer_waits = 1'b0;
+    bad_trailer(cycle, ERR_STALL);
+    if (port_source != SRC_TEST_PORT) begin
+      discarding = 1'b1;
+      discard_source = port_source;
+    end
+  endfunction
+
   function void bad_trailer(input longint cycle, input int code);
+    ring_made = code != ERR_EARLY_LAST;
     count_error(code, header, cycle);
     ctx.note_end(header_cycle, cycle, code);
     in_packet = 1'b0;
@@ -921,6 +980,8 @@ class enf_model_world;
     logic [WordWidth-1:0] data;
     enf_source_e source;
     ring_valid = 1'b0;
+    ring_made = 1'b0;
+    deferred_trailer = 1'b0;
     ring_kind = KIND_NONE;
     ring_ok = 1'b0;
     ring_data = '0;
@@ -967,6 +1028,15 @@ class enf_model_world;
       ring_packet = header_cycle;
       bad_trailer(cycle, ERR_TAP_ABORT);
       owner = OWNER_NONE;
+      return;
+    end
+
+    if (stall_trailer_waits) begin
+      ring_packet = header_cycle;
+      if (credit_held()) begin
+        stall_trailer(cycle);
+        deferred_trailer = 1'b1;
+      end
       return;
     end
 
@@ -1048,11 +1118,11 @@ class enf_model_world;
       // has been idle all along, so its next word is a header, while the other ports discard the
       // rest of the packet.
       if (ctx.stall_limit != 0 && idle_count == ctx.stall_limit) begin
-        bad_trailer(cycle, ERR_STALL);
-        if (port_source != SRC_TEST_PORT) begin
-          discarding = 1'b1;
-          discard_source = port_source;
+        if (stall_trailer_delayed()) begin
+          stall_trailer_waits = 1'b1;
+          return;
         end
+        stall_trailer(cycle);
       end
       return;
     end
@@ -1474,7 +1544,6 @@ class enf_ref_model;
   bit tap_closes[longint];
 
   // TAP bridge words pushed and not yet taken, and the port decisions the design broke
-  localparam int TapRefillEdges = 2;
   enf_tap_window_t tap_windows[$];
   longint tap_last_transfer;
   bit tap_free;
@@ -1484,6 +1553,17 @@ class enf_ref_model;
   longint unsigned both_headers;
   longint unsigned both_headers_no_owner;
   longint unsigned tap_words_timed;
+
+  // outcomes that the exact timing rules of the ports decided
+  longint unsigned setting_decisions;
+  longint unsigned tap_words_exact;
+  longint unsigned made_trailer_credits;
+  longint unsigned deferred_trailers;
+  longint setting_edge;
+  bit setting_lock_valid;
+  logic [1:0] setting_lock_owner;
+  int unsigned setting_release_time;
+  longint tap_first_edge;
   longint next_cycle;
   bit in_reset;
   longint reset_cycle;
@@ -1512,6 +1592,12 @@ class enf_ref_model;
     both_headers = 0;
     both_headers_no_owner = 0;
     tap_words_timed = 0;
+    setting_decisions = 0;
+    tap_words_exact = 0;
+    made_trailer_credits = 0;
+    deferred_trailers = 0;
+    setting_edge = -1;
+    tap_first_edge = -1;
   endfunction
 
   function int unsigned latency();
@@ -1620,13 +1706,33 @@ class enf_ref_model;
     axis_returns[cycle] = 1'b1;
   endfunction
 
-  // a word that Update-DR pushed, with the edges at which it can first be offered
-  function void tap_pushed(input longint earliest, input longint latest);
+  // Edge E, the first clk edge after the Update-DR edge, samples the new write pointer, and the
+  // word transfers at E+3 when the ingress is ready. An Update-DR edge at the time of a clk edge
+  // lies in that edge's sampling window, so either of the two edges can be E. The Update-DR
+  // comes offset time units after clk edge reference_edge.
+  function enf_tap_window_t tap_push_edges(input longint reference_edge, input longint offset,
+                                           input longint period);
     enf_tap_window_t window;
+    window.latest = reference_edge + offset / period + 4;
+    window.earliest = (offset % period == 0) ? window.latest - 1 : window.latest;
+    return window;
+  endfunction
+
+  // a word that waited behind another is offered from the edge at which that word transfers
+  function void tap_offer_window(input longint cycle, ref enf_model_input_t in);
+    longint earliest = tap_windows[0].earliest;
+    longint latest = tap_windows[0].latest;
+    if (tap_last_transfer + 1 > earliest) earliest = tap_last_transfer + 1;
+    if (tap_last_transfer + 1 > latest) latest = tap_last_transfer + 1;
+    in.tap_may = cycle >= earliest;
+    in.tap_must = cycle >= latest;
+    tap_first_edge = earliest == latest ? earliest : -1;
+  endfunction
+
+  // a word that Update-DR pushed
+  function void tap_pushed(input longint reference_edge, input longint offset, input longint period);
     if (in_reset) return;
-    window.earliest = earliest;
-    window.latest = latest;
-    tap_windows.push_back(window);
+    tap_windows.push_back(tap_push_edges(reference_edge, offset, period));
     tap_free = 1'b0;
   endfunction
 
@@ -1638,10 +1744,14 @@ class enf_ref_model;
     tap_mid = 1'b0;
   endfunction
 
-  // CONTROL and RELEASE_TIME written at edge w are in force for words transferred from w+1
+  // first transfer edge that a CONTROL or RELEASE_TIME write completing at an edge governs
+  function longint setting_effect_edge(input longint complete_edge);
+    return complete_edge + 1;
+  endfunction
+
   function void lock_at(input longint edge_number, input bit valid, input logic [1:0] owner);
     enf_setting_t setting;
-    setting.edge_number = edge_number + 1;
+    setting.edge_number = setting_effect_edge(edge_number);
     setting.is_lock = 1'b1;
     setting.lock_valid = valid;
     setting.lock_owner = owner;
@@ -1651,7 +1761,7 @@ class enf_ref_model;
 
   function void release_time_at(input longint edge_number, input int unsigned value);
     enf_setting_t setting;
-    setting.edge_number = edge_number + 1;
+    setting.edge_number = setting_effect_edge(edge_number);
     setting.is_lock = 1'b0;
     setting.lock_valid = 1'b0;
     setting.lock_owner = '0;
@@ -1662,6 +1772,13 @@ class enf_ref_model;
   function void port_inputs(input longint cycle, ref enf_model_input_t in);
     // a build without the AXI4-Stream port never grants it
     if (!ctx.enable_axis) in.axis_offered = 1'b0;
+    tap_first_edge = -1;
+    if (ctx.settings.size() != 0 && ctx.settings[0].edge_number <= cycle) begin
+      setting_edge = cycle;
+      setting_lock_valid = ctx.lock_valid;
+      setting_lock_owner = ctx.lock_owner;
+      setting_release_time = ctx.release_time;
+    end
     while (ctx.settings.size() != 0 && ctx.settings[0].edge_number <= cycle) begin
       enf_setting_t setting = ctx.settings.pop_front();
       if (setting.is_lock) begin
@@ -1681,12 +1798,7 @@ class enf_ref_model;
     if (tap_free) begin
       in.tap_may = 1'b1;
     end else if (tap_windows.size() != 0) begin
-      longint earliest = tap_windows[0].earliest;
-      longint latest = tap_windows[0].latest;
-      if (tap_last_transfer + 1 > earliest) earliest = tap_last_transfer + 1;
-      if (tap_last_transfer + 1 + TapRefillEdges > latest) latest = tap_last_transfer + 1 + TapRefillEdges;
-      in.tap_may = cycle >= earliest;
-      in.tap_must = cycle >= latest;
+      tap_offer_window(cycle, in);
     end
     in.tap_header = in.tap_must && !tap_mid;
     if (in.tap_header && in.axis_header) begin
@@ -1698,6 +1810,42 @@ class enf_ref_model;
     end
   endfunction
 
+  // A CONTROL or RELEASE_TIME write decided an outcome when the grant or the release of its
+  // effect edge, or of the edge before, comes out otherwise under the setting it replaced or
+  // under the one that follows.
+  function void count_setting_decision(input longint cycle, input enf_model_input_t in);
+    bit lock_valid = ctx.lock_valid;
+    logic [1:0] lock_owner = ctx.lock_owner;
+    int unsigned release_time = ctx.release_time;
+    enf_model_world world;
+    if (worlds.size() == 0) return;
+    world = worlds[0];
+    if (setting_edge == cycle) begin
+      lock_valid = setting_lock_valid;
+      lock_owner = setting_lock_owner;
+      release_time = setting_release_time;
+    end else begin
+      bit upcoming = 1'b0;
+      foreach (ctx.settings[i]) begin
+        if (ctx.settings[i].edge_number != cycle + 1) continue;
+        upcoming = 1'b1;
+        if (ctx.settings[i].is_lock) begin
+          lock_valid = ctx.settings[i].lock_valid;
+          lock_owner = ctx.settings[i].lock_owner;
+        end else begin
+          release_time = ctx.settings[i].release_time;
+        end
+      end
+      if (!upcoming) return;
+    end
+    if (world.grant_under(in, lock_valid, lock_owner) !=
+        world.grant_under(in, ctx.lock_valid, ctx.lock_owner) ||
+        world.releases_under(in, release_time) != world.releases_under(in, ctx.release_time)) begin
+      setting_decisions++;
+      if (ctx.trace) $display("model: setting decided the ports at edge %0d", cycle);
+    end
+  endfunction
+
   // the design's transfers of the cycle move the port queues on
   function void port_transfers(input longint cycle, input enf_model_input_t in);
     if (in.other_valid && in.other_source == SRC_TAP) begin
@@ -1705,6 +1853,7 @@ class enf_ref_model;
       tap_last_transfer = cycle;
       tap_mid = !in.other_last;
       if (!in.tap_free) tap_words_timed++;
+      if (!in.tap_free && cycle == tap_first_edge) tap_words_exact++;
     end
     if (in.other_valid && in.other_source == SRC_AXIS) axis_mid = !in.other_last;
     if (in.tap_close) tap_mid = 1'b0;
@@ -1812,6 +1961,7 @@ class enf_ref_model;
     in.axis_offered = axis_offers.exists(cycle);
     in.tap_close = tap_closes.exists(cycle);
     port_inputs(cycle, in);
+    count_setting_decision(cycle, in);
     pending = worlds;
     while (pending.size() != 0) begin
       enf_model_world world = pending.pop_front();
@@ -1827,6 +1977,10 @@ class enf_ref_model;
       end
     end
     worlds = done;
+    if (worlds.size() != 0 && worlds[0].ring_made && worlds[0].spends_credit()) begin
+      made_trailer_credits++;
+      if (worlds[0].deferred_trailer) deferred_trailers++;
+    end
     port_verdict(cycle);
     port_transfers(cycle, in);
     merge(cycle);

@@ -137,14 +137,10 @@ class enf_env;
     clock_period = $time - edge_reference_time;
   endtask
 
-  // A pushed word reaches the ingress 3 to 4 core cycles after its Update-DR, so it can first
-  // be offered at every clk edge from 3 to 4 periods after that TCK edge.
+  // the Update-DR edge placed among the clk edges
   function void tap_push_window(input longint unsigned update_time);
-    longint unsigned from_time = update_time + 3 * clock_period - edge_reference_time;
-    longint unsigned to_time = update_time + 4 * clock_period - edge_reference_time;
-    longint earliest = longint'(edge_reference + (from_time + clock_period - 1) / clock_period);
-    longint latest = longint'(edge_reference + to_time / clock_period);
-    model.tap_pushed(earliest, latest);
+    model.tap_pushed(longint'(edge_reference), longint'(update_time - edge_reference_time),
+                     longint'(clock_period));
   endfunction
 
   // TAP bridge words into the model, at the edge at which node 0 shows them less three

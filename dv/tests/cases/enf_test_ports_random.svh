@@ -5,7 +5,11 @@ class enf_test_ports_random extends enf_test_ports;
   int unsigned tap_packets;
   int unsigned axis_packets;
   int unsigned locked_rounds;
+  int unsigned stalled_packets;
+  int unsigned starved_packets;
+  bit          sink_held;
   bit          tap_busy;
+  bit          stall_wanted;
 
   function new(input enf_env env, input string name = "top_ports_random");
     super.new(env, name, PORTS_OWNERSHIP);
@@ -62,17 +66,84 @@ class enf_test_ports_random extends enf_test_ports;
     tap_busy = 1'b0;
   endtask
 
-  task axis_traffic(input int unsigned count);
+  task axis_traffic(input int unsigned count, input bit starved);
+    if (starved) credit_starved_stall();
     repeat (count) begin
+      bit ret = random_range(0, 3) != 0;
       repeat (random_range(0, 200)) @(negedge env.vif.clk);
-      env.axis_in.push(packet_words(any_packet(random_range(0, 3) != 0)));
+      if (ret && stall_wanted) begin
+        enf_packet packet = any_packet(1'b1);
+        stall_wanted = 1'b0;
+        stalled_packet(packet, random_range(1, packet_words(packet).size() - 1), 1'b0);
+      end else begin
+        env.axis_in.push(packet_words(any_packet(ret)));
+      end
       axis_packets++;
     end
   endtask
 
+  // A returning packet stops after its first words for the whole stall limit, so the ingress
+  // closes it with a trailer of its own. The rest follows with no gap from the cycle after the
+  // closure, because the specification does not say whether a port that goes idle while its
+  // words are discarded releases the ring.
+  task stalled_packet(input enf_packet packet, input int unsigned split, input bit starved);
+    enf_words_t words = packet_words(packet);
+    enf_words_t rest;
+    int unsigned saved_gaps = env.axis_in.gap_percent;
+    longint unsigned offer_edge;
+    for (int unsigned i = split; i < words.size(); i++) rest.push_back(words[i]);
+    words = words[0:split-1];
+    env.axis_in.push(words, 1'b0);
+    env.axis_in.wait_idle();
+    offer_edge = env.axis_in.transfers[$].edge_number + env.model.ctx.stall_limit + 1;
+    env.axis_in.gap_percent = 0;
+    while (cycle_count + 2 < offer_edge) @(negedge env.vif.clk);
+    #1;
+    env.axis_in.push(rest);
+    if (starved) begin
+      repeat (random_range(20, 80)) @(negedge env.vif.clk);
+      env.axis_out.ready_forced = 1'b0;
+      sink_held = 1'b0;
+    end
+    env.axis_in.wait_idle();
+    env.axis_in.gap_percent = saved_gaps;
+    stalled_packets++;
+  endtask
+
+  // With the sink held off, returning packets spend every credit but the one that the header of
+  // a stalled packet takes, so its stall trailer has to wait for the sink.
+  task credit_starved_stall();
+    int unsigned credits = env.model.worlds[0].credits;
+    int unsigned statuses = (credits - 1) / 19;
+    int unsigned left = (credits - 1) % 19;
+    enf_words_t payload;
+    sink_held = 1'b1;
+    env.axis_out.ready_value = 1'b0;
+    env.axis_out.ready_forced = 1'b1;
+    if (left == 1) begin
+      statuses--;
+      left += 19;
+    end
+    repeat (statuses) begin
+      env.axis_in.push(packet_words(env.status_packet(DEST_UNICAST,
+                                                      random_range(0, env.node_count - 1), 0, 1'b0)));
+    end
+    if (left % 2 == 1) begin
+      payload.push_back(32'h0);
+      env.axis_in.push(packet_words(env.make_packet(OP_REPAIR, DEST_BROADCAST, 0, 1'b1, payload)));
+      left -= 3;
+    end
+    payload.delete();
+    repeat (left / 2) begin
+      env.axis_in.push(packet_words(env.make_packet(OP_CAPTURE, DEST_BROADCAST, 0, 1'b1, payload)));
+    end
+    stalled_packet(any_packet(1'b1), 1, 1'b1);
+    starved_packets++;
+  endtask
+
   task sink_traffic(input int unsigned cycles);
     repeat (cycles / 50) begin
-      if (random_range(0, 9) == 0) env.axis_out.stall(random_range(50, 400));
+      if (random_range(0, 9) == 0 && !sink_held) env.axis_out.stall(random_range(50, 400));
       env.axis_out.ready_percent = random_range(30, 100);
       repeat (50) @(negedge env.vif.clk);
     end
@@ -94,16 +165,21 @@ class enf_test_ports_random extends enf_test_ports;
       lock(1'b1, lock_choice);
       locked_rounds++;
     end
+    stall_wanted = index % 2 == 0;
     fork
       test_port_traffic(random_range(1, 4));
       tap_traffic(random_range(1, 2));
-      axis_traffic(random_range(2, 6));
+      axis_traffic(random_range(2, 6), index % 4 == 1);
       sink_traffic(3000);
       begin
         repeat (random_range(200, 2500)) @(negedge env.vif.clk);
         if (random_range(0, 1) == 0) lock(1'b1, random_range(0, 3));
         repeat (random_range(50, 600)) @(negedge env.vif.clk);
         lock(1'b0, 0);
+      end
+      repeat (random_range(2, 5)) begin
+        repeat (random_range(20, 700)) @(negedge env.vif.clk);
+        write_reg(16'h008, release_choices[random_range(0, 7)]);
       end
     join
     env.driver.wait_idle();
@@ -127,9 +203,23 @@ class enf_test_ports_random extends enf_test_ports;
     $display("PORTS_RANDOM rounds=%0d locked=%0d test_port=%0d tap=%0d axis=%0d tap_words_timed=%0d both_headers=%0d both_headers_granted=%0d",
              rounds, locked_rounds, tp_packets, tap_packets, axis_packets,
              env.model.tap_words_timed, both, both_free);
+    $display("PORTS_TIMING setting_decisions=%0d tap_words_exact=%0d stalled_packets=%0d made_trailer_credits=%0d starved_packets=%0d deferred_trailers=%0d",
+             env.model.setting_decisions, env.model.tap_words_exact, stalled_packets,
+             env.model.made_trailer_credits, starved_packets, env.model.deferred_trailers);
+    if (env.model.worlds.size() != 0 && env.model.worlds[0].refused_choice == 0) begin
+      note("a test-port word refused by the lock with no owner counted as an ownership error");
+    end else if (env.model.worlds.size() != 0 && env.model.worlds[0].refused_choice == 1) begin
+      note("a test-port word refused by the lock with no owner was not counted");
+    end
     check(both != 0, "the TAP bridge and AXI4-Stream never presented a header in the same cycle");
     check(both_free != 0,
           "the TAP bridge and AXI4-Stream never met with a header each at a free ring");
+    check(env.model.setting_decisions != 0,
+          "no CONTROL or RELEASE_TIME write met a grant or release at its effect edge");
+    check(env.model.tap_words_exact != 0, "no TAP bridge word was taken at its first offer edge");
+    check(env.model.made_trailer_credits != 0,
+          "no trailer that the ingress made for a returning AXI4-Stream packet spent a credit");
+    check(env.model.deferred_trailers != 0, "no stall trailer had to wait for a credit");
     final_state("after the rounds");
   endtask
 
