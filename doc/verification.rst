@@ -28,24 +28,33 @@ pattern, segments, capture and return mode.
 The model decides the owner of the data ring from the words that the three
 ports offer, by the fixed priority, the ownership lock and the release time. It
 drops and counts test-port words while another port owns the ring and predicts
-``axis_in_tready`` under the credit rule, with a credit spent for every
-returning AXI4-Stream word that enters the ring and returned by every transfer
-on ``axis_out``. Every transfer that the TAP bridge and the AXI4-Stream port
-make into the ingress is checked against that decision, and the words on
-``axis_out`` are predicted in order. A ``CONTROL`` or ``RELEASE_TIME`` write
-that completes at edge w is taken to be in force for words transferred from
-edge w+1.
+``axis_in_tready`` under the credit rule. A credit is spent for every returning
+AXI4-Stream word that enters the ring, including the trailer that the ingress
+makes when the stall limit closes such a packet, and is returned by every
+transfer on ``axis_out``. The credit of a pulse in cycle e is held from cycle
+e+1. A stall trailer that finds no credit waits for the first cycle that holds
+one, and ``axis_in_tready`` stays low until then. Every transfer that the TAP
+bridge and the AXI4-Stream port make into the ingress is checked against that
+decision, and the words on ``axis_out`` are predicted in order. A ``CONTROL``
+or ``RELEASE_TIME`` write that completes at edge w governs the words
+transferred from edge w+1. The idle cycles already counted stay, so a lower
+release time can end the ownership at once.
 
-A TAP bridge word is placed by the Update-DR edge that pushed it. It may first
-be offered at any ``clk`` edge from three to four periods after that edge, and
-a word that waited behind another by the third edge after the transfer of the
-one before. The model accepts either outcome where the specification leaves it
-free: ``axis_in_tready`` in the grant cycle, a credit returned on ``axis_out``
-in the cycle before the ready decision, and the count of a test-port word that
-a lock to another port refuses while no port owns the ring. The first such
-word splits the model into both outcomes, and later words follow the outcome
-that survives. After a TCK reset the TAP bridge words are taken as they come
-until the next push, because one or two can still reach the ingress.
+A TAP bridge word is placed by the Update-DR edge that pushed it. The first
+``clk`` edge after that edge samples the new write pointer, and the word must
+transfer at the third edge after that one, or at the edge after the transfer
+of the word before it when that is later, whenever the ingress is ready for
+the TAP bridge. Only an Update-DR edge at the same time as a ``clk`` edge may
+be sampled by either of two edges, and the model then accepts both. The model
+accepts either outcome where the specification leaves it free: ``axis_in_tready``
+in the grant cycle, and the count of a test-port word that a lock to another
+port refuses while no port owns the ring, on which the specification is
+silent. The first such word splits the model into both outcomes, and later
+words follow the outcome that survives. After a TCK reset the TAP bridge words
+are taken as they come until the next push, because one or two can still
+reach the ingress. The TAPSTATUS FIFO level is not predicted, because the
+specification lets the status bits from the core domain lag by an unstated
+number of ``tck`` periods.
 
 The memory model (``enf_mem_model.svh``)
 keeps its own copy of every memory with its faults and spare rows and columns,
@@ -196,11 +205,25 @@ ingress error and return every packet whole once the sink is ready.
 draws a release time, a lock to any port or none, a lock change in mid-traffic
 and its removal, gaps on the test port and the AXI4-Stream port, and a sink
 with random ready and long stalls. The TAP host sends two- and three-word
-packets at 50 MHz and keeps two words of room in the FIFO. A round ends with
-a controller STATUS frame from the test port, which the scoreboard compares
-with the model, and the test ends with a comparison of the whole block and
-node state. It fails when the TAP bridge and the AXI4-Stream port never offer
-a header in the same cycle at a ring that either could take.
+packets at 50 MHz and keeps two words of room in the FIFO. Every round also
+writes ``RELEASE_TIME`` two to five times in mid-traffic. Every other round
+stops one returning AXI4-Stream packet after its first words for the whole
+stall limit and sends the rest from the cycle after the closure, with no gap,
+because the specification does not say whether a port that goes idle while its
+words are discarded keeps the ring. Every fourth round first spends all
+credits but one with the sink held off, so that the stall trailer of the next
+packet has to wait for a credit, and then offers more returning words than
+credits to a held sink. A round ends with a controller STATUS frame from the
+test port, which the scoreboard compares with the model, and the test ends
+with a comparison of the whole block and node state. It fails when the TAP
+bridge and the AXI4-Stream port never offer a header in the same cycle at a
+ring that either could take. It also counts the cases that the timing rules of
+the ports decide and fails when one of these counts is zero: a ``CONTROL`` or
+``RELEASE_TIME`` write whose effect edge, or the edge before it, has a grant
+or a release that the other setting would change, a TAP bridge word taken at
+the exact edge of its push, a stall trailer of a returning AXI4-Stream packet
+that spends a credit, one that waits for a credit, and a returning word whose
+ready decision falls in the cycle of a credit pulse with no credit held.
 
 Targets
 =======
@@ -1468,6 +1491,10 @@ The findings of the design review keep their tests in the review tables.
        mid-packet) and ``noaxis_ports`` (the build without the
        port, whose AXI4-Stream outputs must stay zero while TAP packets go to
        every destination).
+     - in make test
+   * - Timing of the ownership settings, the TAP bridge words and the credits
+     - ``top_ports_random`` on three seeds at eight nodes and one at 64, with
+       the counts of the cases each rule decided.
      - in make test
    * - Register header
      - ``dv/enf_regs_check.py`` reads the register tables of Enif-PSN

@@ -839,18 +839,11 @@ class enf_model_world;
     bit axis_seen = in.other_valid && in.other_source == SRC_AXIS;
     bit axis_may;
     bit axis_must;
-    bit needs_credit;
+    bit needs_credit = axis_needs_credit(in);
 
     // ready of the AXI4-Stream port under the credit rule
-    if (in_packet && port_source == SRC_AXIS) needs_credit = header[19];
-    else if (discarding && discard_source == SRC_AXIS) needs_credit = 1'b0;
-    else needs_credit = in.axis_data[19];
     axis_may = in.axis_offered && (!needs_credit || credit_held());
     axis_must = axis_may;
-    if (!in_packet && !discarding && in.axis_data[19] &&
-        header_error(in.axis_data, node_count) != ERR_NONE) begin
-      axis_must = 1'b0;
-    end
 
     // a stall trailer that waits for a credit holds the port off until it is placed
     if (stall_trailer_waits) begin
@@ -911,8 +904,15 @@ class enf_model_world;
     if (axis_seen || !in.axis_offered) axis_waits = 1'b0;
   endfunction
 
-  // A credit whose pulse came in the cycle before the decision is not held yet: the count is
-  // updated one cycle after each pulse, and only the count decides.
+  // the offered AXI4-Stream word belongs to a returning packet and is not discarded
+  function bit axis_needs_credit(input enf_model_input_t in);
+    if (in_packet && port_source == SRC_AXIS) return header[19];
+    if (discarding && discard_source == SRC_AXIS) return 1'b0;
+    return in.axis_data[19];
+  endfunction
+
+  // The count takes a credit pulse at the end of its cycle, so a ready decision in the pulse
+  // cycle does not see that credit.
   function bit credit_held();
     return credits > 0;
   endfunction
@@ -1559,6 +1559,7 @@ class enf_ref_model;
   longint unsigned tap_words_exact;
   longint unsigned made_trailer_credits;
   longint unsigned deferred_trailers;
+  longint unsigned credit_edge_decisions;
   longint setting_edge;
   bit setting_lock_valid;
   logic [1:0] setting_lock_owner;
@@ -1596,6 +1597,7 @@ class enf_ref_model;
     tap_words_exact = 0;
     made_trailer_credits = 0;
     deferred_trailers = 0;
+    credit_edge_decisions = 0;
     setting_edge = -1;
     tap_first_edge = -1;
   endfunction
@@ -1962,6 +1964,13 @@ class enf_ref_model;
     in.tap_close = tap_closes.exists(cycle);
     port_inputs(cycle, in);
     count_setting_decision(cycle, in);
+
+    // the owner's word that a credit pulse of the decision cycle must not admit
+    if (worlds.size() != 0 && worlds[0].owner == OWNER_AXIS && in.axis_offered &&
+        in.credit_returned && !worlds[0].credit_held() && !worlds[0].stall_trailer_waits &&
+        worlds[0].axis_needs_credit(in)) begin
+      credit_edge_decisions++;
+    end
     pending = worlds;
     while (pending.size() != 0) begin
       enf_model_world world = pending.pop_front();

@@ -139,6 +139,30 @@ class enf_test_ports_random extends enf_test_ports;
     end
     stalled_packet(any_packet(1'b1), 1, 1'b1);
     starved_packets++;
+    credit_starved_burst();
+  endtask
+
+  // More returning words than credits wait at a held sink, so that the words after it resumes
+  // each wait for the cycle after a credit pulse.
+  task credit_starved_burst();
+    int unsigned credits = env.model.worlds[0].credits;
+    int unsigned start = env.axis_in.transfers.size();
+    int unsigned waited = 0;
+    sink_held = 1'b1;
+    env.axis_out.ready_value = 1'b0;
+    env.axis_out.ready_forced = 1'b1;
+    repeat (credits / 19 + 2) begin
+      env.axis_in.push(packet_words(env.status_packet(DEST_UNICAST,
+                                                      random_range(0, env.node_count - 1), 0, 1'b0)));
+    end
+    while (env.axis_in.transfers.size() - start < credits && waited < 4000) begin
+      @(negedge env.vif.clk);
+      waited++;
+    end
+    repeat (random_range(10, 60)) @(negedge env.vif.clk);
+    env.axis_out.ready_forced = 1'b0;
+    sink_held = 1'b0;
+    env.axis_in.wait_idle();
   endtask
 
   task sink_traffic(input int unsigned cycles);
@@ -203,9 +227,10 @@ class enf_test_ports_random extends enf_test_ports;
     $display("PORTS_RANDOM rounds=%0d locked=%0d test_port=%0d tap=%0d axis=%0d tap_words_timed=%0d both_headers=%0d both_headers_granted=%0d",
              rounds, locked_rounds, tp_packets, tap_packets, axis_packets,
              env.model.tap_words_timed, both, both_free);
-    $display("PORTS_TIMING setting_decisions=%0d tap_words_exact=%0d stalled_packets=%0d made_trailer_credits=%0d starved_packets=%0d deferred_trailers=%0d",
+    $display("PORTS_TIMING setting_decisions=%0d tap_words_exact=%0d stalled_packets=%0d made_trailer_credits=%0d starved_packets=%0d deferred_trailers=%0d credit_edge_decisions=%0d",
              env.model.setting_decisions, env.model.tap_words_exact, stalled_packets,
-             env.model.made_trailer_credits, starved_packets, env.model.deferred_trailers);
+             env.model.made_trailer_credits, starved_packets, env.model.deferred_trailers,
+             env.model.credit_edge_decisions);
     if (env.model.worlds.size() != 0 && env.model.worlds[0].refused_choice == 0) begin
       note("a test-port word refused by the lock with no owner counted as an ownership error");
     end else if (env.model.worlds.size() != 0 && env.model.worlds[0].refused_choice == 1) begin
@@ -220,6 +245,8 @@ class enf_test_ports_random extends enf_test_ports;
     check(env.model.made_trailer_credits != 0,
           "no trailer that the ingress made for a returning AXI4-Stream packet spent a credit");
     check(env.model.deferred_trailers != 0, "no stall trailer had to wait for a credit");
+    check(env.model.credit_edge_decisions != 0,
+          "no AXI4-Stream word met a credit pulse in the cycle of its ready decision");
     final_state("after the rounds");
   endtask
 
