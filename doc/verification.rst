@@ -1493,8 +1493,11 @@ The findings of the design review keep their tests in the review tables.
        every destination).
      - in make test
    * - Timing of the ownership settings, the TAP bridge words and the credits
-     - ``top_ports_random`` on three seeds at eight nodes and one at 64, with
-       the counts of the cases each rule decided.
+     - ``top_ports_random`` on four seeds at eight nodes and one at 64, with
+       the counts of the cases each rule decided. Seed 5 is a known failure:
+       an AXI4-Stream controller frame takes the ownership error count in the
+       cycle of a dropped test-port word, for which the specification gives
+       no order.
      - in make test
    * - Register header
      - ``dv/enf_regs_check.py`` reads the register tables of Enif-PSN
