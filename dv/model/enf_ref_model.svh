@@ -69,7 +69,7 @@ typedef struct {
   int unsigned release_time;
 } enf_setting_t;
 
-// a pushed TAP word: the edges between which it may first be offered to the ingress
+// a pushed TAP word: the edges at which it can first transfer into the ingress
 typedef struct {
   longint earliest;
   longint latest;
