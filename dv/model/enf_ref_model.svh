@@ -69,7 +69,7 @@ typedef struct {
   int unsigned release_time;
 } enf_setting_t;
 
-// a pushed TAP word: the edges between which it may first be offered to the ingress
+// a pushed TAP word: the edges at which it can first transfer into the ingress
 typedef struct {
   longint earliest;
   longint latest;
@@ -346,6 +346,9 @@ class enf_model_world;
   longint ring_packet;
   int ring_owner;
   enf_source_e ring_source;
+  bit ring_made;
+  bit stall_trailer_waits;
+  bit deferred_trailer;
 
   // egress
   bit egress_return;
@@ -426,6 +429,9 @@ class enf_model_world;
     port_mismatch = "";
     stage = 0;
     ring_valid = 1'b0;
+    ring_made = 1'b0;
+    stall_trailer_waits = 1'b0;
+    deferred_trailer = 1'b0;
     egress_return = 1'b0;
     egress_crc = 0;
     egress_source = SRC_TEST_PORT;
@@ -496,6 +502,9 @@ class enf_model_world;
     other.ring_packet = ring_packet;
     other.ring_owner = ring_owner;
     other.ring_source = ring_source;
+    other.ring_made = ring_made;
+    other.stall_trailer_waits = stall_trailer_waits;
+    other.deferred_trailer = deferred_trailer;
     other.egress_return = egress_return;
     other.egress_crc = egress_crc;
     other.egress_source = egress_source;
@@ -533,6 +542,7 @@ class enf_model_world;
         ownership_errors != other.ownership_errors || framing_errors != other.framing_errors ||
         last_code != other.last_code || last_header != other.last_header ||
         credits != other.credits || axis_waits != other.axis_waits ||
+        stall_trailer_waits != other.stall_trailer_waits ||
         port_mismatch != other.port_mismatch ||
         stage != other.stage || egress_return != other.egress_return ||
         egress_crc != other.egress_crc || port_source != other.port_source ||
@@ -792,6 +802,25 @@ class enf_model_world;
     return !ctx.lock_valid || ctx.lock_owner == port;
   endfunction
 
+  // the port that the grant rule picks at a ring with no owner, under a given lock
+  function enf_owner_e grant_under(input enf_model_input_t in, input bit lock_valid,
+                                   input logic [1:0] lock_owner);
+    bit tap_offers = in.tap_free ? in.other_valid && in.other_source == SRC_TAP : in.tap_must;
+    if (owner != OWNER_NONE) return owner;
+    if (in.tp_valid && (!lock_valid || lock_owner == OWNER_TEST_PORT)) return OWNER_TEST_PORT;
+    if (tap_offers && (!lock_valid || lock_owner == OWNER_TAP)) return OWNER_TAP;
+    if (in.axis_offered && (!lock_valid || lock_owner == OWNER_AXIS)) return OWNER_AXIS;
+    return OWNER_NONE;
+  endfunction
+
+  // whether the owner's idle cycle completes a given release time
+  function bit releases_under(input enf_model_input_t in, input int unsigned release_time);
+    if (owner == OWNER_NONE || in_packet || in.other_valid) return 1'b0;
+    if (discarding && discard_source == SRC_TEST_PORT) return 1'b0;
+    if (!owner_idle(in)) return 1'b0;
+    return release_count + 1 >= (release_time == 0 ? 1 : release_time);
+  endfunction
+
   function void port_fault(input longint cycle, input string text);
     if (port_mismatch == "") port_mismatch = $sformatf("edge %0d: %s", cycle, text);
   endfunction
@@ -805,18 +834,15 @@ class enf_model_world;
     bit axis_seen = in.other_valid && in.other_source == SRC_AXIS;
     bit axis_may;
     bit axis_must;
-    int strict_credits = credits;
-    int loose_credits = credits + int'(in.credit_returned);
-    bit needs_credit;
+    bit needs_credit = axis_needs_credit(in);
 
     // ready of the AXI4-Stream port under the credit rule
-    if (in_packet && port_source == SRC_AXIS) needs_credit = header[19];
-    else if (discarding && discard_source == SRC_AXIS) needs_credit = 1'b0;
-    else needs_credit = in.axis_data[19];
-    axis_may = in.axis_offered && (!needs_credit || loose_credits > 0);
-    axis_must = in.axis_offered && (!needs_credit || strict_credits > 0);
-    if (!in_packet && !discarding && in.axis_data[19] &&
-        header_error(in.axis_data, node_count) != ERR_NONE) begin
+    axis_may = in.axis_offered && (!needs_credit || credit_held());
+    axis_must = axis_may;
+
+    // a stall trailer that waits for a credit holds the port off until it is placed
+    if (stall_trailer_waits) begin
+      axis_may = 1'b0;
       axis_must = 1'b0;
     end
 
@@ -866,20 +892,37 @@ class enf_model_world;
         if (tap_seen) port_fault(cycle, "TAP bridge word taken while AXI4-Stream owns the ring");
         if (axis_seen && !axis_may) port_fault(cycle, "AXI4-Stream word taken with no egress credit");
         if (!axis_seen && axis_must) begin
-          port_fault(cycle, $sformatf("axis_in_tready low for the owner with %0d credits", strict_credits));
+          port_fault(cycle, $sformatf("axis_in_tready low for the owner with %0d credits", credits));
         end
       end
     endcase
     if (axis_seen || !in.axis_offered) axis_waits = 1'b0;
   endfunction
 
-  // credits spent by a returning AXI4-Stream word that entered the ring, and returned one cycle
-  // after the transfer on axis_out
+  // the offered AXI4-Stream word belongs to a returning packet and is not discarded
+  function bit axis_needs_credit(input enf_model_input_t in);
+    if (in_packet && port_source == SRC_AXIS) return header[19];
+    if (discarding && discard_source == SRC_AXIS) return 1'b0;
+    return in.axis_data[19];
+  endfunction
+
+  // The count takes a credit pulse at the end of its cycle, so a ready decision in the pulse
+  // cycle does not see that credit.
+  function bit credit_held();
+    return credits > 0;
+  endfunction
+
+  // Every word of a returning AXI4-Stream packet that enters the ring spends a credit. The
+  // trailer that the ingress makes at a stall closure is such a word, because the egress sends
+  // it on axis_out as well.
+  function bit spends_credit();
+    if (!ring_valid || ring_source != SRC_AXIS || port_source != SRC_AXIS) return 1'b0;
+    return ring_kind == KIND_HEADER ? ring_data[19] : header[19];
+  endfunction
+
+  // credits returned one cycle after the transfer on axis_out
   function void credit_update(input enf_model_input_t in);
-    if (ring_valid && ring_source == SRC_AXIS && port_source == SRC_AXIS &&
-        (ring_kind == KIND_HEADER ? ring_data[19] : header[19])) begin
-      credits--;
-    end
+    if (spends_credit()) credits--;
     if (in.credit_returned) credits++;
   endfunction
 
@@ -894,7 +937,23 @@ class enf_model_world;
     ctx.log_setup($sformatf("clear %0d", cycle), cycle, why, -1);
   endfunction
 
+  // The stall trailer of a returning AXI4-Stream packet needs a credit. With none held it waits,
+  // and the port is held off until the first cycle with a credit.
+  function bit stall_trailer_delayed();
+    return port_source == SRC_AXIS && header[19] && !credit_held();
+  endfunction
+
+  function void stall_trailer(input longint cycle);
+    stall_trailer_waits = 1'b0;
+    bad_trailer(cycle, ERR_STALL);
+    if (port_source != SRC_TEST_PORT) begin
+      discarding = 1'b1;
+      discard_source = port_source;
+    end
+  endfunction
+
   function void bad_trailer(input longint cycle, input int code);
+    ring_made = code != ERR_EARLY_LAST;
     count_error(code, header, cycle);
     ctx.note_end(header_cycle, cycle, code);
     in_packet = 1'b0;
@@ -916,6 +975,8 @@ class enf_model_world;
     logic [WordWidth-1:0] data;
     enf_source_e source;
     ring_valid = 1'b0;
+    ring_made = 1'b0;
+    deferred_trailer = 1'b0;
     ring_kind = KIND_NONE;
     ring_ok = 1'b0;
     ring_data = '0;
@@ -962,6 +1023,15 @@ class enf_model_world;
       ring_packet = header_cycle;
       bad_trailer(cycle, ERR_TAP_ABORT);
       owner = OWNER_NONE;
+      return;
+    end
+
+    if (stall_trailer_waits) begin
+      ring_packet = header_cycle;
+      if (credit_held()) begin
+        stall_trailer(cycle);
+        deferred_trailer = 1'b1;
+      end
       return;
     end
 
@@ -1043,11 +1113,11 @@ class enf_model_world;
       // has been idle all along, so its next word is a header, while the other ports discard the
       // rest of the packet.
       if (ctx.stall_limit != 0 && idle_count == ctx.stall_limit) begin
-        bad_trailer(cycle, ERR_STALL);
-        if (port_source != SRC_TEST_PORT) begin
-          discarding = 1'b1;
-          discard_source = port_source;
+        if (stall_trailer_delayed()) begin
+          stall_trailer_waits = 1'b1;
+          return;
         end
+        stall_trailer(cycle);
       end
       return;
     end
@@ -1578,7 +1648,6 @@ class enf_ref_model;
   bit tap_closes[longint];
 
   // TAP bridge words pushed and not yet taken, and the port decisions the design broke
-  localparam int TapRefillEdges = 2;
   enf_tap_window_t tap_windows[$];
   longint tap_last_transfer;
   bit tap_free;
@@ -1588,6 +1657,18 @@ class enf_ref_model;
   longint unsigned both_headers;
   longint unsigned both_headers_no_owner;
   longint unsigned tap_words_timed;
+
+  // outcomes that the exact timing rules of the ports decided
+  longint unsigned setting_decisions;
+  longint unsigned tap_words_exact;
+  longint unsigned made_trailer_credits;
+  longint unsigned deferred_trailers;
+  longint unsigned credit_edge_decisions;
+  longint setting_edge;
+  bit setting_lock_valid;
+  logic [1:0] setting_lock_owner;
+  int unsigned setting_release_time;
+  longint tap_first_edge;
   longint next_cycle;
   bit in_reset;
   longint reset_cycle;
@@ -1616,6 +1697,13 @@ class enf_ref_model;
     both_headers = 0;
     both_headers_no_owner = 0;
     tap_words_timed = 0;
+    setting_decisions = 0;
+    tap_words_exact = 0;
+    made_trailer_credits = 0;
+    deferred_trailers = 0;
+    credit_edge_decisions = 0;
+    setting_edge = -1;
+    tap_first_edge = -1;
   endfunction
 
   function int unsigned latency();
@@ -1724,13 +1812,33 @@ class enf_ref_model;
     axis_returns[cycle] = 1'b1;
   endfunction
 
-  // a word that Update-DR pushed, with the edges at which it can first be offered
-  function void tap_pushed(input longint earliest, input longint latest);
+  // Edge E, the first clk edge after the Update-DR edge, samples the new write pointer, and the
+  // word transfers at E+3 when the ingress is ready. An Update-DR edge at the time of a clk edge
+  // lies in that edge's sampling window, so either of the two edges can be E. The Update-DR
+  // comes offset time units after clk edge reference_edge.
+  function enf_tap_window_t tap_push_edges(input longint reference_edge, input longint offset,
+                                           input longint period);
     enf_tap_window_t window;
+    window.latest = reference_edge + offset / period + 4;
+    window.earliest = (offset % period == 0) ? window.latest - 1 : window.latest;
+    return window;
+  endfunction
+
+  // a word that waited behind another is offered from the edge at which that word transfers
+  function void tap_offer_window(input longint cycle, ref enf_model_input_t in);
+    longint earliest = tap_windows[0].earliest;
+    longint latest = tap_windows[0].latest;
+    if (tap_last_transfer + 1 > earliest) earliest = tap_last_transfer + 1;
+    if (tap_last_transfer + 1 > latest) latest = tap_last_transfer + 1;
+    in.tap_may = cycle >= earliest;
+    in.tap_must = cycle >= latest;
+    tap_first_edge = earliest == latest ? earliest : -1;
+  endfunction
+
+  // a word that Update-DR pushed
+  function void tap_pushed(input longint reference_edge, input longint offset, input longint period);
     if (in_reset) return;
-    window.earliest = earliest;
-    window.latest = latest;
-    tap_windows.push_back(window);
+    tap_windows.push_back(tap_push_edges(reference_edge, offset, period));
     tap_free = 1'b0;
   endfunction
 
@@ -1742,10 +1850,14 @@ class enf_ref_model;
     tap_mid = 1'b0;
   endfunction
 
-  // CONTROL and RELEASE_TIME written at edge w are in force for words transferred from w+1
+  // first transfer edge that a CONTROL or RELEASE_TIME write completing at an edge governs
+  function longint setting_effect_edge(input longint complete_edge);
+    return complete_edge + 1;
+  endfunction
+
   function void lock_at(input longint edge_number, input bit valid, input logic [1:0] owner);
     enf_setting_t setting;
-    setting.edge_number = edge_number + 1;
+    setting.edge_number = setting_effect_edge(edge_number);
     setting.is_lock = 1'b1;
     setting.lock_valid = valid;
     setting.lock_owner = owner;
@@ -1755,7 +1867,7 @@ class enf_ref_model;
 
   function void release_time_at(input longint edge_number, input int unsigned value);
     enf_setting_t setting;
-    setting.edge_number = edge_number + 1;
+    setting.edge_number = setting_effect_edge(edge_number);
     setting.is_lock = 1'b0;
     setting.lock_valid = 1'b0;
     setting.lock_owner = '0;
@@ -1766,6 +1878,13 @@ class enf_ref_model;
   function void port_inputs(input longint cycle, ref enf_model_input_t in);
     // a build without the AXI4-Stream port never grants it
     if (!ctx.enable_axis) in.axis_offered = 1'b0;
+    tap_first_edge = -1;
+    if (ctx.settings.size() != 0 && ctx.settings[0].edge_number <= cycle) begin
+      setting_edge = cycle;
+      setting_lock_valid = ctx.lock_valid;
+      setting_lock_owner = ctx.lock_owner;
+      setting_release_time = ctx.release_time;
+    end
     while (ctx.settings.size() != 0 && ctx.settings[0].edge_number <= cycle) begin
       enf_setting_t setting = ctx.settings.pop_front();
       if (setting.is_lock) begin
@@ -1785,12 +1904,7 @@ class enf_ref_model;
     if (tap_free) begin
       in.tap_may = 1'b1;
     end else if (tap_windows.size() != 0) begin
-      longint earliest = tap_windows[0].earliest;
-      longint latest = tap_windows[0].latest;
-      if (tap_last_transfer + 1 > earliest) earliest = tap_last_transfer + 1;
-      if (tap_last_transfer + 1 + TapRefillEdges > latest) latest = tap_last_transfer + 1 + TapRefillEdges;
-      in.tap_may = cycle >= earliest;
-      in.tap_must = cycle >= latest;
+      tap_offer_window(cycle, in);
     end
     in.tap_header = in.tap_must && !tap_mid;
     if (in.tap_header && in.axis_header) begin
@@ -1802,6 +1916,42 @@ class enf_ref_model;
     end
   endfunction
 
+  // A CONTROL or RELEASE_TIME write decided an outcome when the grant or the release of its
+  // effect edge, or of the edge before, comes out otherwise under the setting it replaced or
+  // under the one that follows.
+  function void count_setting_decision(input longint cycle, input enf_model_input_t in);
+    bit lock_valid = ctx.lock_valid;
+    logic [1:0] lock_owner = ctx.lock_owner;
+    int unsigned release_time = ctx.release_time;
+    enf_model_world world;
+    if (worlds.size() == 0) return;
+    world = worlds[0];
+    if (setting_edge == cycle) begin
+      lock_valid = setting_lock_valid;
+      lock_owner = setting_lock_owner;
+      release_time = setting_release_time;
+    end else begin
+      bit upcoming = 1'b0;
+      foreach (ctx.settings[i]) begin
+        if (ctx.settings[i].edge_number != cycle + 1) continue;
+        upcoming = 1'b1;
+        if (ctx.settings[i].is_lock) begin
+          lock_valid = ctx.settings[i].lock_valid;
+          lock_owner = ctx.settings[i].lock_owner;
+        end else begin
+          release_time = ctx.settings[i].release_time;
+        end
+      end
+      if (!upcoming) return;
+    end
+    if (world.grant_under(in, lock_valid, lock_owner) !=
+        world.grant_under(in, ctx.lock_valid, ctx.lock_owner) ||
+        world.releases_under(in, release_time) != world.releases_under(in, ctx.release_time)) begin
+      setting_decisions++;
+      if (ctx.trace) $display("model: setting decided the ports at edge %0d", cycle);
+    end
+  endfunction
+
   // the design's transfers of the cycle move the port queues on
   function void port_transfers(input longint cycle, input enf_model_input_t in);
     if (in.other_valid && in.other_source == SRC_TAP) begin
@@ -1809,6 +1959,7 @@ class enf_ref_model;
       tap_last_transfer = cycle;
       tap_mid = !in.other_last;
       if (!in.tap_free) tap_words_timed++;
+      if (!in.tap_free && cycle == tap_first_edge) tap_words_exact++;
     end
     if (in.other_valid && in.other_source == SRC_AXIS) axis_mid = !in.other_last;
     if (in.tap_close) tap_mid = 1'b0;
@@ -1916,6 +2067,14 @@ class enf_ref_model;
     in.axis_offered = axis_offers.exists(cycle);
     in.tap_close = tap_closes.exists(cycle);
     port_inputs(cycle, in);
+    count_setting_decision(cycle, in);
+
+    // the owner's word that a credit pulse of the decision cycle must not admit
+    if (worlds.size() != 0 && worlds[0].owner == OWNER_AXIS && in.axis_offered &&
+        in.credit_returned && !worlds[0].credit_held() && !worlds[0].stall_trailer_waits &&
+        worlds[0].axis_needs_credit(in)) begin
+      credit_edge_decisions++;
+    end
     pending = worlds;
     while (pending.size() != 0) begin
       enf_model_world world = pending.pop_front();
@@ -1931,6 +2090,10 @@ class enf_ref_model;
       end
     end
     worlds = done;
+    if (worlds.size() != 0 && worlds[0].ring_made && worlds[0].spends_credit()) begin
+      made_trailer_credits++;
+      if (worlds[0].deferred_trailer) deferred_trailers++;
+    end
     port_verdict(cycle);
     port_transfers(cycle, in);
     merge(cycle);
