@@ -421,13 +421,27 @@ are kept, so when the run of idle cycles up to and including cycle w already
 reaches the new value, the ring has no owner from cycle w+1.
 
 Inside a packet, a source that has been idle for ``STALL_LIMIT`` consecutive
-cycles has its packet closed early (error 7). A value of 0 disables the limit.
+cycles has its packet closed early (error 7). The run of idle cycles starts
+again after the cycle that completes the limit. A value of 0 disables the limit.
 The TAP bridge delivers at most one word per 37 TCK periods, which is about 284
 cycles at 50 MHz, so software must keep the limit above the word interval of
 the TCK in use, or disable it, while the TAP bridge sends.
 
-Test-port words that arrive while another port owns the ring are dropped and
-counted one by one (error 10). The AXI4-Stream port waits with
+A packet whose remaining words the ingress discards after an error lasts until
+the discard ends (see Header and trailer checks), and its port keeps the ring
+until then. The stall limit applies to a discard as to the rest of the packet.
+When the limit completes during a discard, the discard ends without an error
+and the next word of the port is taken as a header. The idle cycle in which a
+discard ends, or in which the stall limit closes a packet, still belongs to the
+packet, so the release time counts idle cycles from the cycle after it. With
+the stall limit at 0, an AXI4-Stream port that stops sending keeps the ring
+until it sends the word with ``axis_in_tlast`` high, and the TAP bridge until
+it sends the word with ``last`` set or is aborted.
+
+A test-port word that the ring does not take is dropped and counted (error 10).
+This happens while another port owns the ring, and also while no port owns it
+and the ownership lock refuses the test port, a lock to owner 0 included.
+Each dropped word counts once. The AXI4-Stream port waits with
 ``axis_in_tready`` low, and the TAP bridge keeps its words in its FIFO.
 
 Test port
@@ -484,7 +498,8 @@ reserved bits zero, a length that is legal for the opcode, and the return flag
 on STATUS). A header that fails never enters the ring. The ingress then
 discards the port's words until a cycle with ``tp_in_valid`` low (test port),
 through the word with ``axis_in_tlast`` high (AXI4-Stream) or through the word
-with ``last`` set (TAP bridge).
+with ``last`` set (TAP bridge). A discard also ends when the stall limit
+completes (see Ownership).
 
 The trailer always enters the ring. Its ``trailer_ok`` is high when the trailer
 equals the CRC over the header and payload as received. When a packet stops
@@ -2663,7 +2678,8 @@ Ingress errors
      - truncations
    * - 10
      - OWNERSHIP
-     - Test-port word while another port owns the ring, one per word.
+     - Test-port word dropped because another port owns the ring or the
+       ownership lock refuses the test port, one per word.
      - ownership errors
    * - 11
      - NO_LAST
@@ -2677,6 +2693,13 @@ recorded as the last error, and the actions of every condition apply. The last
 error keeps the code and the header of the packet concerned. A core reset, CTRL
 command 5, code 5 in register ``COMMAND`` and register ``ERROR_CLEAR`` clear
 the counters and the last error.
+
+The counters and the last error show an error from cycle t+1, where t is the
+edge at which the word concerned transfers into the ingress or is sampled on
+the test port. For a trailer that the ingress makes, t is the edge that ends
+the cycle whose place the trailer takes. A controller frame word that transfers
+at edge t shows the counters of cycle t, so it includes the errors of edges up
+to t-1 and none of edge t.
 
 Node errors
 -----------
@@ -2803,6 +2826,9 @@ Requests that meet
      - Which results of that packet survive the clear is free.
    * - An ingress error and a clear of the counters in one cycle.
      - The clear acts first, so the counter reads 1.
+   * - A test-port word dropped for ownership at the edge at which a
+       controller frame word that reads the ownership error count transfers.
+     - The frame word shows the count without the dropped word.
    * - A W1C write and a new event on one interrupt bit in one cycle.
      - The bit stays set.
    * - A clear of ``results_lost`` and a partition power-off in one cycle.
