@@ -40,12 +40,16 @@ PARAMS_noaxis := NODE_COUNT=8 ENABLE_AXIS=0
 # test-only build, every feature at eight nodes, for tests that need no full ring
 PARAMS_small := NODE_COUNT=8
 
-SIM_DIR := $(BUILD)/sim
-
-# coverage images, built by make coverage in their own folder. line coverage carries the branch
-# points (if, else, case), and user coverage the cover properties of the checkers.
+# COVERAGE=1 builds the images with coverage, and they, their test logs and the coverage file of
+# every test go to a folder of their own. the test cores and their python environment are shared.
+# line coverage carries the branch points (if, else, case), and user coverage the cover properties
+# of the checkers.
 COVERAGE ?= 0
 COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_DATA := $(COVERAGE_DIR)/data
+SIM_DIR := $(if $(COVERAGE_FLAGS),$(COVERAGE_DIR)/sim,$(BUILD)/sim)
+TEST_DIR := $(if $(COVERAGE_FLAGS),$(COVERAGE_DIR)/tests,$(BUILD)/tests)
 SIM_FLAGS := --cc --exe --main --timing --assert --verilate-jobs $(VERILATOR_JOBS) -Wno-fatal \
 	--x-assign unique --x-initial unique -O2 --timescale 1ns/1ps -LDFLAGS -lz $(COVERAGE_FLAGS)
 
@@ -342,8 +346,9 @@ $(SIM_DIR)/model_selftest/sim: $(RUNTIME_STAMP) rtl/enf_pkg.sv $(wildcard dv/mod
 # starts a test whose image is built late only on its next pass over the goals, after every job
 # further down the list, so tests mixed with builds did not start longest first. a test whose
 # image or test cores did not build is reported as not run.
-TEST_RESULTS := $(BUILD)/tests/results
-TEST_FLAGS = --suite $(SUITE) --images $(SIM_DIR) --logs $(BUILD)/tests --estimates $(SUITE_TIMES)
+TEST_RESULTS := $(TEST_DIR)/results
+TEST_FLAGS = --suite $(SUITE) --images $(SIM_DIR) --logs $(TEST_DIR) --estimates $(SUITE_TIMES) \
+  $(if $(COVERAGE_FLAGS),--estimate-prefix coverage:)
 ifneq ($(filter test-jobs,$(MAKECMDGOALS)),)
 TEST_PLAN := $(shell $(PYTHON) dv/run_suite.py $(TEST_FLAGS) --plan)
 endif
@@ -366,35 +371,56 @@ $(TEST_RESULTS)/%.tsv:
 	@$(PYTHON) dv/run_suite.py $(TEST_FLAGS) --timeout $(TEST_TIMEOUT) --plusargs +core_patterns=$(CORE_DIR) \
 	  $(if $(COVERAGE_FLAGS),--plusargs +verilator+coverage+file+$(COVERAGE_DATA)/$*.dat) --job --only $* --results $@
 
-# without a job server from the calling make, the tests and builds run as TEST_JOBS jobs
+# without a job server from the calling make, the tests and builds run as TEST_JOBS jobs. with
+# COVERAGE=1 the closing line goes into a stamp beside the coverage files once every test has
+# ended, so that make coverage can report on them without running the suite again.
+COVERAGE_STAMP := $(COVERAGE_DATA)/complete
+SUITE_COUNTS := ^[0-9]+ passed, [0-9]+ failed$$
+
 test:
-	@rm -rf $(TEST_RESULTS)
-	@mkdir -p $(TEST_RESULTS)
+	@rm -rf $(TEST_RESULTS) $(if $(COVERAGE_FLAGS),$(COVERAGE_DATA))
+	@mkdir -p $(TEST_RESULTS) $(if $(COVERAGE_FLAGS),$(COVERAGE_DATA))
 	+@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TEST_JOBS)) test-jobs || true
 	@status=0; \
-	$(PYTHON) dv/run_suite.py $(TEST_FLAGS) --summary $(TEST_RESULTS) || status=$$?; \
-	grep -h -E '^TARGET1 (node_latency_summary|status_latency)' $(BUILD)/tests/top_latency.log 2>/dev/null | \
+	$(PYTHON) dv/run_suite.py $(TEST_FLAGS) --summary $(TEST_RESULTS) > $(TEST_DIR)/summary.txt || status=$$?; \
+	cat $(TEST_DIR)/summary.txt; \
+	grep -h -E '^TARGET1 (node_latency_summary|status_latency)' $(TEST_DIR)/top_latency.log 2>/dev/null | \
 	  sed -E 's/ header=[0-9a-f]+//' | sort | uniq -c; \
-	grep -h -E '^TARGET[34] ' $(BUILD)/tests/bira_target3.log $(BUILD)/tests/fuse_target4.log \
-	  $(BUILD)/tests/top_fuse_target4.log 2>/dev/null; \
+	grep -h -E '^TARGET[34] ' $(TEST_DIR)/bira_target3.log $(TEST_DIR)/fuse_target4.log \
+	  $(TEST_DIR)/top_fuse_target4.log 2>/dev/null; \
+	$(if $(COVERAGE_FLAGS),grep -E '$(SUITE_COUNTS)' $(TEST_DIR)/summary.txt | tail -n 1 \
+	  > $(COVERAGE_STAMP).new && mv $(COVERAGE_STAMP).new $(COVERAGE_STAMP);) \
 	exit $$status
 
 # coverage
-# the suite runs again on images built with coverage in their own folder, and every test writes its
-# counters to a file of its own. the test cores and their python environment are those of the test
-# step. the report fails on a missing or unreadable file, a figure below the minimum or an unhit
-# cover property.
-COVERAGE_DIR := $(BUILD)/coverage
-COVERAGE_DATA := $(BUILD)/data
+# the report takes the coverage files of the last make test COVERAGE=1 when its stamp is newer than
+# every source of the images and the suite, and otherwise runs the suite with coverage first, unless
+# COVERAGE_RUN=0. it fails on a missing or unreadable file, a figure below the minimum, an unhit
+# cover property, and on data of a suite run in which a test failed.
 COVERAGE_MINIMUM ?= 90
+COVERAGE_RUN ?= 1
 VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_SOURCES = $(SUITE) $(DESIGN_DEPS) $(DV_SHARED) $(TB_LIST) $(TB_FILES) \
+  $(wildcard dv/tb/* dv/model/* dv/unit/*/* dv/tests/cases/*.svh $(CORE_SOURCES)/*)
 
 coverage:
-	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/report
-	@mkdir -p $(COVERAGE_DIR)/data
+	@rm -rf $(COVERAGE_DIR)/report
 	+@status=0; \
-	$(MAKE) --no-print-directory BUILD=$(COVERAGE_DIR) COVERAGE=1 CORE_DIR=$(CORE_DIR) VENV=$(VENV) test || status=1; \
-	$(PYTHON) dv/coverage/report.py --suite $(SUITE) --data $(COVERAGE_DIR)/data --output $(COVERAGE_DIR)/report \
+	newer=$$(find $(COVERAGE_SOURCES) -newer $(COVERAGE_STAMP) -print -quit 2> /dev/null); \
+	if [ -f $(COVERAGE_STAMP) ] && [ -z "$$newer" ]; then \
+	  echo "coverage: files of the last suite run with coverage ($$(cat $(COVERAGE_STAMP)))"; \
+	elif [ "$(COVERAGE_RUN)" = 1 ]; then \
+	  $(MAKE) --no-print-directory COVERAGE=1 test || status=1; \
+	else \
+	  reason=$${newer:+older than $$newer}; \
+	  echo "coverage: the files of make test COVERAGE=1 are $${reason:-missing or incomplete} FAILED"; \
+	  exit 1; \
+	fi; \
+	if ! grep -q -E '^[0-9]+ passed, 0 failed$$' $(COVERAGE_STAMP) 2> /dev/null; then \
+	  echo "coverage: the suite run with coverage has failures ($$(cat $(COVERAGE_STAMP) 2> /dev/null || echo 'no closing line')) FAILED"; \
+	  status=1; \
+	fi; \
+	$(PYTHON) dv/coverage/report.py --suite $(SUITE) --data $(COVERAGE_DATA) --output $(COVERAGE_DIR)/report \
 	  --exclusions dv/coverage/exclusions.txt --checkers rtl/checkers --plan doc/verification.rst \
 	  --minimum $(COVERAGE_MINIMUM) --verilator-coverage $(VERILATOR_COVERAGE) || status=1; \
 	exit $$status
@@ -406,8 +432,9 @@ targets: $(SIM_DIR)/top_default/sim $(SIM_DIR)/top_small/sim $(CORE_PATTERNS)
 	  --jobs 2 --timeout 14400 --plusargs +core_patterns=$(CORE_DIR)
 	@grep -h '^TARGET' $(BUILD)/targets/*.log
 
+# the rows share the job slots of a calling make that runs with -j
 mutants:
-	@BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh dv/mutants/mutants.tsv
+	+@BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh dv/mutants/mutants.tsv
 
 # formal
 # every sby file in dv/formal proves one property set on its own harness, and each of its tasks
@@ -512,4 +539,4 @@ pnr:
 	@PIECES="$(PIECES)" bash syn/pnr.sh $(BUILD)/pnr
 
 clean:
-	rm -rf $(SIM_DIR) $(BUILD)/elab $(BUILD)/tests $(BUILD)/mutants $(BUILD)/formal $(CORE_DIR) $(COVERAGE_DIR)
+	rm -rf $(BUILD)/sim $(BUILD)/elab $(BUILD)/tests $(BUILD)/mutants $(BUILD)/formal $(CORE_DIR) $(COVERAGE_DIR)

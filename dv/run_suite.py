@@ -155,6 +155,10 @@ def main():
     parser.add_argument("--estimates", help="test names and run times in seconds, tab-separated, "
                         "for the run order of tests not yet run in this log folder, and image build "
                         "times in rows named " + BUILD_PREFIX + "<image>")
+    parser.add_argument("--estimate-prefix", default="",
+                        help="take the estimate rows that begin with this prefix, where there are "
+                        "any, before the rows without it (coverage: for the images built with "
+                        "coverage)")
     parser.add_argument("--plusargs", action="append", default=[],
                         help="plusargs added after those of every test, separated by spaces")
     parser.add_argument("--plan", action="store_true",
@@ -177,6 +181,10 @@ def main():
     # the log folder keeps only measured times, so a refreshed estimate is not shadowed
     measured = read_durations(durations_path)
     durations = read_durations(args.estimates) if args.estimates else {}
+    if args.estimate_prefix:
+        durations.update({name[len(args.estimate_prefix):]: seconds
+                          for name, seconds in list(durations.items())
+                          if name.startswith(args.estimate_prefix)})
     durations.update(measured)
     if args.plan:
         print(" ".join(f"{test['name']}:{test['image']}"

@@ -17,6 +17,11 @@ suite=$root/dv/tests/suite.txt
 # advancing time. a row that reaches it counts as survived.
 timeout=${MUTANT_TIMEOUT:-300}
 jobs=${MUTANT_JOBS:-$(nproc)}
+# under a calling make's job server the builds and rows take its job slots instead of their own
+jobs_flag=-j$jobs
+if [[ "${MAKEFLAGS:-}" == *jobserver* ]]; then
+  jobs_flag=
+fi
 
 image_of() {
   awk -v name="$1" '!/^[[:space:]]*(#|$)/ && $1 == name { print $2 }' "$suite"
@@ -25,7 +30,7 @@ image_of() {
 build_image() {
   local dir=$1 image=$2
   shift 2
-  make -C "$dir" -f "$root/Makefile" --no-print-directory BUILD=build RUNTIME_DIR="$build/sim/runtime" \
+  make -C "$dir" -f "$root/Makefile" --no-print-directory BUILD=build COVERAGE=0 RUNTIME_DIR="$build/sim/runtime" \
     "$@" "build/sim/$image/sim" >> "$dir/build.out" 2>&1
 }
 
@@ -221,7 +226,7 @@ done
 if [[ " ${images[*]} " == *"/sim/top_"* ]]; then
   images+=(cores)
 fi
-make -C "$root" -j"$jobs" --no-print-directory BUILD="$build" $(printf '%s\n' "${images[@]}" | sort -u) \
+make -C "$root" $jobs_flag --no-print-directory BUILD="$build" COVERAGE=0 $(printf '%s\n' "${images[@]}" | sort -u) \
   > "$work/baseline.build" 2>&1
 (cd "$root" && python3 dv/run_suite.py --suite "$suite" --images "$build/sim" --logs "$work/baseline" \
   "${only_tests[@]}" --jobs "$jobs" --timeout "$timeout" --plusargs +core_patterns="$build/cores" \
@@ -261,7 +266,7 @@ fi
   echo "%.row:"
   printf '\t+@bash %q --row %q $*\n' "$here/run.sh" "$table"
 } > "$work/rows.mk"
-make -j"$jobs" --no-print-directory -f "$work/rows.mk" > "$work/rows.log" 2>&1
+make $jobs_flag --no-print-directory -f "$work/rows.mk" > "$work/rows.log" 2>&1
 
 killed=0
 survived=0
