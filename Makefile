@@ -403,13 +403,14 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_SOURCES = $(SUITE) $(DESIGN_DEPS) $(DV_SHARED) $(TB_LIST) $(TB_FILES) \
   $(wildcard dv/tb/* dv/model/* dv/unit/*/* dv/tests/cases/*.svh $(CORE_SOURCES)/*)
 
-coverage:
+# with COVERAGE=1 on the same command line, test runs first and coverage reports on its files
+coverage: $(if $(COVERAGE_FLAGS),test)
 	@rm -rf $(COVERAGE_DIR)/report
 	+@status=0; \
 	newer=$$(find $(COVERAGE_SOURCES) -newer $(COVERAGE_STAMP) -print -quit 2> /dev/null); \
 	if [ -f $(COVERAGE_STAMP) ] && [ -z "$$newer" ]; then \
 	  echo "coverage: files of the last suite run with coverage ($$(cat $(COVERAGE_STAMP)))"; \
-	elif [ "$(COVERAGE_RUN)" = 1 ]; then \
+	elif [ "$(if $(COVERAGE_FLAGS),0,$(COVERAGE_RUN))" = 1 ]; then \
 	  $(MAKE) --no-print-directory COVERAGE=1 test || status=1; \
 	else \
 	  reason=$${newer:+older than $$newer}; \
