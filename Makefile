@@ -9,8 +9,10 @@ YOSYS ?= yosys
 PYTHON ?= python3
 VERILATOR_JOBS ?= 4
 TEST_JOBS ?= 4
-# the 64-node tests run up to about sixteen minutes each under load
-TEST_TIMEOUT ?= 1800
+# the 64-node tests run up to about sixteen minutes each under load. with coverage on a machine
+# loaded to about 20 runnable jobs for 8 cores, top_mbist_example took 1,798 s for 343 s of cpu,
+# so the coverage images get twice the limit.
+TEST_TIMEOUT ?= $(if $(filter 1,$(COVERAGE)),3600,1800)
 
 RTL_LIST := rtl/enf_rtl.f
 MACRO_LIST := rtl/enf_macros.f
