@@ -24,10 +24,11 @@ module enf_node_regs
     input  logic router_regs_partition_on,
     output logic regs_router_clear_lost,
 
-    // node status word and page read port
+    // node status word and page read port, which also reads the staged configuration
     input  logic [WordWidth-1:0] status_regs_node_word,
     output logic [PageWidth-1:0] regs_status_page,
     output logic [PageWidth-1:0] regs_status_word,
+    output logic                 regs_status_stage,
     input  logic [WordWidth-1:0] status_regs_page_word,
 
     // interrupts
@@ -42,11 +43,10 @@ module enf_node_regs
     output logic                             regs_repair_clear_fused,
 
     // partition registers
-    input  logic                 [CfgStageWords-1:0][WordWidth-1:0] cfg_regs_stage,
-    output enf_cfg_stage_write_t                                    regs_cfg_stage,
-    output logic                                                    regs_cfg_commit,
-    output enf_action_req_t                                         regs_action_req,
-    output enf_store_remove_t                                       regs_store_remove
+    output enf_cfg_stage_write_t regs_cfg_stage,
+    output logic                 regs_cfg_commit,
+    output enf_action_req_t      regs_action_req,
+    output enf_store_remove_t    regs_store_remove
 );
 
   localparam int unsigned ActionReservedLsb = 4;
@@ -107,6 +107,7 @@ module enf_node_regs
   // page and repair reads share the status page port, repair word 0x40+j is on page 8+j/16
   assign regs_status_page = addr[CtrlAddrWidth-1] ? {RepairPageHigh, addr[5:4]} : data[PageWidth-1:0];
   assign regs_status_word = addr[PageWidth-1:0];
+  assign regs_status_stage = addr[CtrlAddrWidth-1:2] == NodeRegCfgStage0[CtrlAddrWidth-1:2];
 
   // address decode
   always_comb begin
@@ -123,7 +124,7 @@ module enf_node_regs
       7'b000_10??: begin
         in_partition = 1'b1;
         if (addr[1:0] != 2'b11) begin
-          read_data = cfg_regs_stage[addr[1:0]];
+          read_data = status_regs_page_word;
         end
       end
       NodeRegAction, NodeRegStoreRemove: in_partition = 1'b1;

@@ -265,24 +265,6 @@ package enf_pkg;
     logic [NodeIdWidth-1:0] node_id;
   } enf_node_status_t;
 
-  // partition-side status flags, merged with always-on bits by the router
-  typedef struct packed {
-    logic stream_error;
-    logic repair_pending;
-    logic unrepairable;
-    logic mbist_fail;
-    logic mbist_done;
-    logic mbist_busy;
-    logic fail_log_overflow;
-    logic capture_overrun;
-    logic unobserved_pattern;
-    logic invalid_pattern;
-    logic scan_fail;
-    logic config_error;
-    logic config_valid;
-    logic results_pending;
-  } enf_node_flags_t;
-
   // undefined marks codes 6 to 15 or a set reserved bit, which are only counted
   typedef struct packed {
     logic          valid;

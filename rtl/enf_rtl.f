@@ -38,6 +38,7 @@ rtl/enf_fail_log.sv
 rtl/enf_scan_host.sv
 rtl/enf_node_cfg.sv
 rtl/enf_node_status.sv
+rtl/enf_node_part_status.sv
 rtl/enf_ring_router.sv
 rtl/enf_mbist_decode.sv
 rtl/enf_mbist_session.sv
@@ -52,6 +53,11 @@ rtl/enf_bira.sv
 rtl/enf_result_store.sv
 rtl/enf_repair_regs.sv
 rtl/enf_repair_action.sv
+rtl/enf_node_scan.sv
+rtl/enf_node_store.sv
+rtl/enf_node_part.sv
+rtl/enf_node_iso.sv
+rtl/enf_node_aon.sv
 rtl/enf_node.sv
 rtl/enf_egress.sv
 rtl/enf_regs_pkg.sv

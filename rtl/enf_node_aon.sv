@@ -1,6 +1,5 @@
-module enf_pnr_aon
+module enf_node_aon
   import enf_pkg::*;
-  import enf_scan_pkg::*;
   import enf_node_pkg::*;
 #(
     parameter bit ENABLE_BIRA = 1'b1,
@@ -18,46 +17,42 @@ module enf_pnr_aon
     input  enf_ctrl_word_t ctrl_in_word,
     output enf_ctrl_word_t ctrl_out_word,
 
-    // partition
+    // partition reset and delivery
     output logic                            partition_rst_n,
     output logic                            partition_on,
     output enf_ring_word_t                  router_partition_word,
     output logic           [IndexWidth-1:0] router_partition_index,
+    output logic                            router_status_enabled,
     input  logic           [GroupCount-1:0] gated_groups,
     input  logic           [ WordWidth-1:0] gated_return_mask,
     input  logic           [ WordWidth-1:0] gated_return_data,
 
-    // status pages
-    output logic                 router_status_results_lost,
-    output logic                 router_status_enabled,
-    output logic                 router_status_powered,
-    output logic [PageWidth-1:0] router_status_page,
-    output logic [PageWidth-1:0] router_status_select,
-    input  logic [WordWidth-1:0] status_router_node_word,
-    input  logic [WordWidth-1:0] status_router_page_word,
-    output logic [PageWidth-1:0] regs_status_page,
-    output logic [PageWidth-1:0] regs_status_word,
-    input  logic [WordWidth-1:0] status_regs_page_word,
+    // status read ports
+    output logic            [PageWidth-1:0] router_status_page,
+    output logic            [PageWidth-1:0] router_status_select,
+    output logic            [PageWidth-1:0] regs_status_page,
+    output logic            [PageWidth-1:0] regs_status_word,
+    output logic                            regs_status_stage,
+    input  enf_part_flags_t                 gated_flags,
+    input  logic            [WordWidth-1:0] gated_router_page_word,
+    input  logic            [WordWidth-1:0] gated_regs_page_word,
 
-    // configuration, actions and the result store
-    input  logic                 [CfgStageWords-1:0][WordWidth-1:0] gated_stage,
-    output enf_cfg_stage_write_t                                    regs_cfg_stage,
-    output logic                                                    regs_cfg_commit,
-    output enf_action_req_t                                         regs_action_req,
-    output enf_store_remove_t                                       regs_store_remove,
+    // partition registers
+    output enf_cfg_stage_write_t regs_cfg_stage,
+    output logic                 regs_cfg_commit,
+    output enf_action_req_t      regs_action_req,
+    output enf_store_remove_t    regs_store_remove,
 
     // repair registers
     input  logic                               gated_repair_soft,
     input  logic                               gated_repair_clear,
-    input  enf_store_entry_t  [MemPerNode-1:0] gated_store_entries,
-    input  enf_bira_result_t  [ LaneCount-1:0] gated_bira_result,
+    input  enf_repair_reg_t   [MemPerNode-1:0] gated_store_slots,
+    input  enf_bira_verdict_t [ LaneCount-1:0] gated_bira_verdict,
     output enf_repair_reg_t   [MemPerNode-1:0] mem_repair,
-    output enf_repair_state_t [MemPerNode-1:0] repair_state,
     output logic              [MemPerNode-1:0] repair_unrepairable,
 
-    // interrupts
-    input  enf_node_irq_t flags_irq_level,
-    output logic          node_regs_irq
+    // interrupt
+    output logic node_regs_irq
 );
 
   enf_ctrl_word_t                          stop_regs_access;
@@ -65,12 +60,21 @@ module enf_pnr_aon
   logic                                    regs_stop_error;
   logic                                    regs_router_clear_lost;
   logic                                    router_regs_available;
+  logic                                    router_status_results_lost;
+  logic                                    router_status_powered;
+  logic                  [  WordWidth-1:0] status_router_node_word;
+  logic                  [  WordWidth-1:0] status_router_page_word;
+  logic                  [  WordWidth-1:0] status_regs_page_word;
   logic                  [NodeIrqBits-1:0] irq_regs_status;
   logic                  [NodeIrqBits-1:0] irq_regs_enable;
   logic                  [NodeIrqBits-1:0] regs_irq_clear;
   enf_irq_enable_write_t                   regs_irq_enable;
   enf_slot_merge_t                         regs_repair_merge;
   logic                                    regs_repair_clear_fused;
+  enf_store_entry_t      [ MemPerNode-1:0] store_entries;
+  enf_bira_result_t      [  LaneCount-1:0] bira_results;
+  enf_repair_state_t     [ MemPerNode-1:0] repair_state;
+  enf_node_irq_t                           flags_irq_level;
 
   // router
   enf_ring_router u_router (
@@ -127,6 +131,7 @@ module enf_pnr_aon
       .status_regs_node_word   (status_router_node_word),
       .regs_status_page        (regs_status_page),
       .regs_status_word        (regs_status_word),
+      .regs_status_stage       (regs_status_stage),
       .status_regs_page_word   (status_regs_page_word),
       .irq_regs_status         (irq_regs_status),
       .irq_regs_enable         (irq_regs_enable),
@@ -135,14 +140,31 @@ module enf_pnr_aon
       .repair_regs_unrepairable(repair_unrepairable),
       .regs_repair_merge       (regs_repair_merge),
       .regs_repair_clear_fused (regs_repair_clear_fused),
-      .cfg_regs_stage          (gated_stage),
       .regs_cfg_stage          (regs_cfg_stage),
       .regs_cfg_commit         (regs_cfg_commit),
       .regs_action_req         (regs_action_req),
       .regs_store_remove       (regs_store_remove)
   );
 
-  // repair registers
+  // repair registers, fused bits and unrepairable flags. they read only the slots of a store
+  // entry and the verdict of a bira result, so only those cross from the partition.
+  always_comb begin
+    for (int unsigned memory = 0; memory < MemPerNode; memory++) begin
+      store_entries[memory]       = '0;
+      store_entries[memory].slots = gated_store_slots[memory];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      bira_results[lane]            = '0;
+      bira_results[lane].valid      = gated_bira_verdict[lane].valid;
+      bira_results[lane].memory     = gated_bira_verdict[lane].memory;
+      bira_results[lane].failed     = gated_bira_verdict[lane].failed;
+      bira_results[lane].repairable = gated_bira_verdict[lane].repairable;
+    end
+  end
+
   enf_repair_regs #(
       .ENABLE_BIRA(ENABLE_BIRA)
   ) u_repair (
@@ -151,15 +173,49 @@ module enf_pnr_aon
       .regs_repair_merge      (regs_repair_merge),
       .regs_repair_clear_fused(regs_repair_clear_fused),
       .action_repair_soft     (gated_repair_soft),
-      .store_entries          (gated_store_entries),
+      .store_entries          (store_entries),
       .action_repair_clear    (gated_repair_clear),
-      .bira_store_result      (gated_bira_result),
+      .bira_store_result      (bira_results),
       .mem_repair             (mem_repair),
       .repair_state           (repair_state),
       .repair_unrepairable    (repair_unrepairable)
   );
 
-  // interrupts
+  // node status word and status pages
+  enf_node_status u_status (
+      .node_id                   (node_id),
+      .router_status_results_lost(router_status_results_lost),
+      .router_status_enabled     (router_status_enabled),
+      .router_status_powered     (router_status_powered),
+      .router_status_page        (router_status_page),
+      .router_status_select      (router_status_select),
+      .regs_status_page          (regs_status_page),
+      .regs_status_word          (regs_status_word),
+      .regs_status_stage         (regs_status_stage),
+      .part_status_flags         (gated_flags),
+      .part_status_router_word   (gated_router_page_word),
+      .part_status_regs_word     (gated_regs_page_word),
+      .repair_status_state       (repair_state),
+      .repair_status_unrepairable(repair_unrepairable),
+      .status_router_node_word   (status_router_node_word),
+      .status_router_page_word   (status_router_page_word),
+      .status_regs_page_word     (status_regs_page_word)
+  );
+
+  // node interrupts
+  always_comb begin
+    flags_irq_level                 = '0;
+    flags_irq_level.mbist_done      = gated_flags.mbist_done;
+    flags_irq_level.mbist_fail      = gated_flags.mbist_fail;
+    flags_irq_level.unrepairable    = repair_unrepairable != '0;
+    flags_irq_level.scan_fail       = gated_flags.scan_fail;
+    flags_irq_level.config_error    = gated_flags.config_error;
+    flags_irq_level.stream_error    = gated_flags.stream_error;
+    flags_irq_level.capture_overrun = gated_flags.capture_overrun;
+    flags_irq_level.command_error   = gated_flags.command_error;
+    flags_irq_level.results_lost    = router_status_results_lost;
+  end
+
   enf_node_irq u_irq (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -1,4 +1,4 @@
-module enf_pnr_scan
+module enf_node_scan
   import enf_pkg::*;
   import enf_scan_pkg::*;
   import enf_node_pkg::*;
@@ -33,7 +33,7 @@ module enf_pnr_scan
     output logic                  scan_en,
     output logic                  cg_en,
 
-    // status pages
+    // status pages and flags
     output enf_cfg_t                                 cfg_status_config,
     output logic                                     cfg_status_valid,
     output logic                                     cfg_status_error,
