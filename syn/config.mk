@@ -46,9 +46,8 @@ export PLACE_DENSITY = 0.5
 # wrappers in syn/. Timing-driven and routability-driven placement and the repair after global
 # route are left out to keep every piece inside an hour on four cores. Timing is repaired after the
 # clock tree by syn/pnr_cts_repair.tcl, with a hold margin for the fast corner.
-PNR_TOPS = enf_head enf_pnr_% enf_mbist enf_bira
+PNR_TOPS = enf_head enf_node_aon enf_node_scan enf_mbist enf_bira enf_node_store
 ifneq ($(filter $(PNR_TOPS),$(SYN_TOP)),)
-export VERILOG_FILES += $(wildcard $(ENF_HOME)/syn/enf_pnr_*.sv)
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 export SKIP_INCREMENTAL_REPAIR = 1
@@ -59,8 +58,8 @@ export POST_CTS_TCL = $(ENF_HOME)/syn/pnr_cts_repair.tcl
 
 # pieces with many ports for their cells get a larger core, so that the ports find room on the
 # edge tracks of M4 and M5 two tracks apart (about 0.03 um of core side for every port bit)
-PNR_UTILIZATION_enf_pnr_aon = 8
-PNR_UTILIZATION_enf_pnr_store = 10
+PNR_UTILIZATION_enf_node_aon = 8
+PNR_UTILIZATION_enf_node_store = 10
 PNR_UTILIZATION_enf_mbist = 25
 PNR_UTILIZATION_enf_bira = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(SYN_TOP)),40)

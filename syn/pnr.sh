@@ -8,8 +8,8 @@ flow=${FLOW_HOME:?FLOW_HOME is not set}
 export TMPDIR=/tmp
 
 # piece name and the module laid out for it
-all_pieces="head:enf_head aon:enf_pnr_aon scan:enf_pnr_scan mbist:enf_mbist bira:enf_bira
-  store:enf_pnr_store"
+all_pieces="head:enf_head aon:enf_node_aon scan:enf_node_scan mbist:enf_mbist bira:enf_bira
+  store:enf_node_store"
 
 entries=()
 for name in ${PIECES:-$(sed 's/:[a-z_]*//g' <<< "$all_pieces")}; do
@@ -21,10 +21,10 @@ for name in ${PIECES:-$(sed 's/:[a-z_]*//g' <<< "$all_pieces")}; do
   entries+=("$entry")
 done
 
-# the wrappers repeat part of the node's wiring, so each piece is read with every warning as an
-# error first, and a port that the node connects and a wrapper misses stops it
+# each piece is read alone with every warning as an error first, so a piece that does not
+# elaborate as its own top stops before the flow
 lint_piece() {
-  (cd "$here/.." && slang -q -Werror --top "$1" -f rtl/enf_rtl.f -f rtl/enf_macros.f syn/enf_pnr_*.sv)
+  (cd "$here/.." && slang -q -Werror --top "$1" -f rtl/enf_rtl.f -f rtl/enf_macros.f)
 }
 
 for entry in "${entries[@]}"; do
