@@ -38,7 +38,7 @@ def main():
 
     targets = []
     registers = ["u_head.u_ingress.u_check.ingress_ring_word"]
-    registers += [f"g_node[{node}].u_node.u_router.ring_out_word" for node in range(args.node_count)]
+    registers += [f"g_node[{node}].u_node.u_aon.u_router.ring_out_word" for node in range(args.node_count)]
     for word, register in enumerate(registers):
         targets += [(f"{register}[{bit}]", f"ring_word_probe[{word}][{bit}]") for bit in range(args.width)]
     targets.append(("u_head.u_core_reset_sync.release_q[1]", "core_rst_n_probe"))
