@@ -190,12 +190,14 @@ module enf_node_part_status
 
   // staged configuration words share the register read port
   assign stage_index = regs_status_word[CfgStageIndexWidth-1:0];
-  assign stage_word = stage_index < CfgStageIndexWidth'(CfgStageWords) ? cfg_regs_stage[stage_index] : '0;
+  assign stage_word = stage_index < CfgStageIndexWidth'(CfgStageWords) ?
+      cfg_regs_stage[stage_index] : '0;
 
   // read ports
   assign regs_select = regs_status_word + 1'b1;
 
   assign status_router_page_word = pages[router_status_page][router_status_select];
-  assign status_regs_page_word = regs_status_stage ? stage_word : pages[regs_status_page][regs_select];
+  assign status_regs_page_word = regs_status_stage ? stage_word :
+      pages[regs_status_page][regs_select];
 
 endmodule
