@@ -1388,7 +1388,7 @@ The findings of the design review keep their tests in the review tables.
        delivered, with the legal configuration in force for the header
      - ``node_commit_in_capture``, which expects one capture pulse under the
        header's configuration.
-     - in make test, known issue
+     - in make test
    * - Partition access in each cycle after power-on
      - ``node_power_window``, with the either-answer cycles e+1 to e+3 and the
        fixed answers of cycles e and e+4.

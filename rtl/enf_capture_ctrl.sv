@@ -5,11 +5,13 @@ module enf_capture_ctrl
     input logic clk,
     input logic rst_n,
 
-    // configuration in force, the group membership is not needed
+    // settings taken with the capture header, the group membership is not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input enf_cfg_capture_t cfg_capture_settings,
+    input enf_cfg_capture_t frame_capture_settings,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic             cfg_capture_valid,
+
+    // configuration in force
+    input logic cfg_capture_valid,
 
     // words in the hop-register cycle, only the kind is read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -231,11 +233,11 @@ module enf_capture_ctrl
   // capture requests waiting for their sequence
   assign pending_d = pending_q + CaptureCountWidth'(accept) - CaptureCountWidth'(start);
 
-  // each capture runs with the settings in force at its trailer, kept as runs of equal settings
+  // each capture runs with the settings in force at its header, kept as runs of equal settings
   assign accept_settings = '{
-          settle: cfg_capture_settings.se_settle,
-          pulses: cfg_capture_settings.pulse_count,
-          spacing: cfg_capture_settings.pulse_spacing
+          settle: frame_capture_settings.se_settle,
+          pulses: frame_capture_settings.pulse_count,
+          spacing: frame_capture_settings.pulse_spacing
       };
   assign start_settings = run_settings_q[run_head_q];
 

@@ -46,6 +46,7 @@ module enf_scan_host
   enf_cfg_t                                                       frame_packet_config;
   logic                [      ChainCount-1:0]                     frame_chain_enable;
   logic                [        LagWidth-1:0]                     frame_return_lag;
+  enf_cfg_capture_t                                               frame_capture_settings;
   logic                                                           frame_pass_prefix0;
   logic                                                           frame_pass_prefix1;
   logic                                                           frame_pass_data;
@@ -115,6 +116,7 @@ module enf_scan_host
       .frame_packet_config        (frame_packet_config),
       .frame_chain_enable         (frame_chain_enable),
       .frame_return_lag           (frame_return_lag),
+      .frame_capture_settings     (frame_capture_settings),
       .frame_pass_prefix0         (frame_pass_prefix0),
       .frame_pass_prefix1         (frame_pass_prefix1),
       .frame_pass_data            (frame_pass_data),
@@ -167,7 +169,7 @@ module enf_scan_host
   enf_capture_ctrl u_capture (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .cfg_capture_settings  (cfg_scan_config.capture),
+      .frame_capture_settings(frame_capture_settings),
       .cfg_capture_valid     (cfg_scan_valid),
       .frame_word            (frame_word),
       .shift_capture_complete(shift_capture_complete),

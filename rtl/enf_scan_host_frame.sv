@@ -25,6 +25,9 @@ module enf_scan_host_frame
     output logic     [ChainCount-1:0] frame_chain_enable,
     output logic     [  LagWidth-1:0] frame_return_lag,
 
+    // capture settings of the last capture packet taken
+    output enf_cfg_capture_t frame_capture_settings,
+
     // words passing the router this cycle
     output logic                 frame_pass_prefix0,
     output logic                 frame_pass_prefix1,
@@ -72,6 +75,7 @@ module enf_scan_host_frame
   logic               [     ChainCount-1:0] chain_enable_q;
   logic               [       LagWidth-1:0] lag_q;
   logic               [ShiftCountWidth-1:0] limit_q;
+  enf_cfg_capture_t                         capture_q;
 
   enf_scan_cursor_t                         cursor_q;
   enf_scan_cursor_t                         after_q;
@@ -198,6 +202,18 @@ module enf_scan_host_frame
     end
   end
 
+  // Capture settings are taken with the header, because a commit can reach the node between the
+  // header and the trailer. The group mask is not kept.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_q <= '0;
+    end else if (in_header_valid && packet_d == PACKET_CAPTURE) begin
+      capture_q.se_settle     <= cfg_scan_config.capture.se_settle;
+      capture_q.pulse_count   <= cfg_scan_config.capture.pulse_count;
+      capture_q.pulse_spacing <= cfg_scan_config.capture.pulse_spacing;
+    end
+  end
+
   // payload words of a stream packet
   assign frame_pass_prefix0 = in_payload_valid && phase == PHASE_PREFIX0;
   assign frame_pass_prefix1 = in_payload_valid && phase == PHASE_PREFIX1;
@@ -295,10 +311,11 @@ module enf_scan_host_frame
     end
   end
 
-  assign frame_packet_config = config_q;
-  assign frame_chain_enable  = chain_enable_q;
-  assign frame_return_lag    = lag_q;
-  assign frame_cursor        = cursor_q;
-  assign frame_cursor_after  = after_q;
+  assign frame_packet_config    = config_q;
+  assign frame_chain_enable     = chain_enable_q;
+  assign frame_return_lag       = lag_q;
+  assign frame_capture_settings = capture_q;
+  assign frame_cursor           = cursor_q;
+  assign frame_cursor_after     = after_q;
 
 endmodule

@@ -4,7 +4,7 @@ module enf_capture_ctrl_checker
     input logic                   clk,
     input logic                   rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    input enf_cfg_capture_t       cfg_capture_settings,
+    input enf_cfg_capture_t       frame_capture_settings,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                   cfg_capture_valid,
     input logic                   start,
@@ -55,7 +55,7 @@ module enf_capture_ctrl_checker
       accepted.delete();
     end else begin
       if (start && accepted.size() != 0) void'(accepted.pop_front());
-      if (accept) accepted.push_back(cfg_capture_settings[15:0]);
+      if (accept) accepted.push_back(frame_capture_settings[15:0]);
     end
   end
 
@@ -124,8 +124,8 @@ module enf_capture_ctrl_checker
   assert property (start |-> accepted_count != 0);
 
   a_settings_legal :
-  assert property (accept |-> cfg_capture_settings.pulse_count != '0 &&
-      cfg_capture_settings.pulse_count <= 3'd4 && cfg_capture_settings.pulse_spacing != '0);
+  assert property (accept |-> frame_capture_settings.pulse_count != '0 &&
+      frame_capture_settings.pulse_count <= 3'd4 && frame_capture_settings.pulse_spacing != '0);
 
   a_runs_bounded :
   assert property (runs_q <= 3'd4);
@@ -148,25 +148,25 @@ module enf_capture_ctrl_checker
   cover property (capture_overrun);
 
   c_several_pulses :
-  cover property (accept && cfg_capture_settings.pulse_count > 3'd1);
+  cover property (accept && frame_capture_settings.pulse_count > 3'd1);
 
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
 bind enf_capture_ctrl enf_capture_ctrl_checker u_enf_capture_ctrl_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .cfg_capture_settings(cfg_capture_settings),
-    .cfg_capture_valid   (cfg_capture_valid),
-    .start               (start),
-    .accept              (accept),
-    .runs_q              (runs_q),
-    .hold                (hold),
-    .held_q              (held_q),
-    .capture_overrun     (capture_overrun),
-    .capture_shift_issue (capture_shift_issue),
-    .capture_return_stale(capture_return_stale),
-    .scan_en             (scan_en),
-    .cg_en               (cg_en)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .frame_capture_settings(frame_capture_settings),
+    .cfg_capture_valid     (cfg_capture_valid),
+    .start                 (start),
+    .accept                (accept),
+    .runs_q                (runs_q),
+    .hold                  (hold),
+    .held_q                (held_q),
+    .capture_overrun       (capture_overrun),
+    .capture_shift_issue   (capture_shift_issue),
+    .capture_return_stale  (capture_return_stale),
+    .scan_en               (scan_en),
+    .cg_en                 (cg_en)
 );
