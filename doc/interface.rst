@@ -642,7 +642,14 @@ with the trailer in the node's hop register in cycle t is in force for a header
 that reaches the node in cycle t+1. Software can also stage a configuration in
 the node registers ``CFG_STAGE0`` to ``CFG_STAGE2`` and commit it through
 ``CFG_COMMIT``, with the same checks, and it is then in force for a header that
-reaches the node in the cycle after the commit write reached the node. The
+reaches the node in the cycle after the commit write reached the node. A word
+of a STATUS packet in the node's hop register in that cycle still shows
+``config_valid``, ``config_error`` and page 0 words 2 to 4 of the configuration
+before the commit. A commit write that reaches the node in the cycle before a
+CFG trailer that commits is in its hop register, or in the trailer's own cycle,
+is discarded without an error. The staged configuration then never shows in a
+status word and never raises node interrupt bit 4, which rises only when the
+packet's configuration is refused and the one before the write was not. The
 configuration is kept in the partition. Its reset value is all zero (mode 0, no
 group).
 
@@ -798,12 +805,13 @@ Capture
 
 A CAPTURE packet with a good trailer makes every node that takes it run the
 capture sequence. Let T be the cycle in which the trailer is in the node's hop
-register, S the ``se_settle`` value, n the ``pulse_count`` and P the
-``pulse_spacing``. The sequence starts in cycle C, the latest of T+2, the cycle
-after the pulse of every shift completed before the trailer, and cycle X of the
-previous capture sequence. A shift held through the previous window pulses in
-that window's cycle X (see Shifts), so a capture whose trailer follows the held
-shift then starts one cycle after X. The sequence is exact.
+register, and S the ``se_settle`` value, n the ``pulse_count`` and P the
+``pulse_spacing`` of the configuration in force for the packet's header. The
+sequence starts in cycle C, the latest of T+2, the cycle after the pulse of
+every shift completed before the trailer, and cycle X of the previous capture
+sequence. A shift held through the previous window pulses in that window's
+cycle X (see Shifts), so a capture whose trailer follows the held shift then
+starts one cycle after X. The sequence is exact.
 
 .. list-table::
    :header-rows: 1
@@ -2740,8 +2748,8 @@ Requests that meet
    * - TAP bridge and AXI4-Stream request in one cycle.
      - The TAP bridge is granted. AXI4-Stream waits with
        ``axis_in_tready`` low until the TAP bridge releases the ring.
-   * - APB commit (``CFG_COMMIT``) and a CFG packet trailer at one node in
-       one cycle.
+   * - APB commit (``CFG_COMMIT``) and a CFG packet trailer at one node, the
+       commit reaching the node in the cycle of the trailer or the one before.
      - The packet's configuration is in force and the APB commit is
        discarded without an error. Otherwise the later commit is in force.
    * - APB and the distributor start a control-ring access in one cycle.
