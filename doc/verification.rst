@@ -382,7 +382,8 @@ own, with a reference written from the specification.
      - ``node_random`` and ``node_seed11`` (3,000 packets each),
        ``node_long`` (10,000 packets, with a broadcast write while a
        partition is off), ``node_cases``, ``node_memories``,
-       ``node_power_window`` and ``node_commit_in_capture``
+       ``node_power_window``, ``node_commit_in_capture`` and
+       ``node_commit_in_stream``
    * - ``unit_mbist``
      - One node's MBIST engine, collars and memory fail log with SRAM models,
        a scheduler stub and a BIRA stub, against a reference run of every
@@ -1388,6 +1389,12 @@ The findings of the design review keep their tests in the review tables.
        delivered, with the legal configuration in force for the header
      - ``node_commit_in_capture``, which expects one capture pulse under the
        header's configuration.
+     - in make test
+   * - ``CFG_COMMIT`` that reaches a node one cycle before the first prefix
+       word of a STREAM packet, with the legal configuration in force for the
+       header
+     - ``node_commit_in_stream``, which expects the four shifts of the
+       pattern under the header's configuration.
      - in make test
    * - Partition access in each cycle after power-on
      - ``node_power_window``, with the either-answer cycles e+1 to e+3 and the

@@ -1871,6 +1871,45 @@ module tb_node;
       end
     endtask
 
+    // the same commit one cycle before the first prefix word of a STREAM packet that loads one
+    // pattern, so the packet shifts under the header's configuration and commits its pattern
+    task directed_commit_in_stream();
+      logic [WordWidth-1:0] header;
+      word_queue_t payload;
+      frame_record frame;
+      longint edges[$];
+      int unsigned shifts_before;
+
+      void'(send_cfg(DEST_UNICAST, 17, slice_word(0, 8, 0, 0, 0, SCAN_LOAD), chain_word(4, 8, 1),
+                     capture_word(2, 1, 1, 16'h0000), 1'b1, 0));
+      for (int unsigned address = 8; address <= 10; address++) begin
+        ctrl_queue.push_back(make_access(CTRL_RING_WRITE, 17, address, '0));
+      end
+      drain();
+      shifts_before = env_shifts;
+
+      payload = random_payload(2 + 4);
+      payload[0] = {4'd0, 1'b0, 1'b1, 1'b1, 1'b1, 12'd0, 12'd5};
+      payload[1] = 32'd0;
+      queue_packet(make_header(OP_STREAM, DEST_UNICAST, 17, 1'b0, payload.size()), payload, 1'b1,
+                   0, edges);
+      while (edge_count + 2 + ctrl_queue.size() < edges[1]) ctrl_queue.push_back('0);
+      ctrl_queue.push_back(make_access(CTRL_RING_WRITE, 17, 11, 32'd1));
+      drain();
+      run(CaptureGap);
+      literal_checks++;
+      if (env_shifts != shifts_before + 4) begin
+        fail($sformatf("stream under the header's configuration gave %0d shifts, expected 4",
+                       env_shifts - shifts_before));
+      end
+
+      // the good last segment made pattern 5 the held index, not yet valid without a capture
+      header = send_page_request(17, 0, 1'b0, 1'b1, 0);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 5, 32'h0000_0005, "held pattern after the stream");
+    endtask
+
     task reset_mid_traffic();
       logic [WordWidth-1:0] header;
       frame_record frame;
@@ -2342,6 +2381,14 @@ module tb_node;
 
     if ($test$plusargs("commit_in_capture")) begin
       bench.directed_commit_in_capture();
+      errors += enf_tb_pkg::checks_failed;
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
+
+    if ($test$plusargs("commit_in_stream")) begin
+      bench.directed_commit_in_stream();
       errors += enf_tb_pkg::checks_failed;
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED with %0d errors", errors);
