@@ -208,9 +208,12 @@ module enf_scan_host_frame
     if (!rst_n) begin
       capture_q <= '0;
     end else if (in_header_valid && packet_d == PACKET_CAPTURE) begin
-      capture_q.se_settle     <= cfg_scan_config.capture.se_settle;
-      capture_q.pulse_count   <= cfg_scan_config.capture.pulse_count;
-      capture_q.pulse_spacing <= cfg_scan_config.capture.pulse_spacing;
+      capture_q <= '{
+          groups: '0,
+          pulse_spacing: cfg_scan_config.capture.pulse_spacing,
+          pulse_count: cfg_scan_config.capture.pulse_count,
+          se_settle: cfg_scan_config.capture.se_settle
+      };
     end
   end
 
