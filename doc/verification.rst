@@ -62,16 +62,36 @@ bad parity does. The tests tell the fuse model which partitions they power
 off, and its analyze skips those nodes and its soft repair counts them as
 errors. Its load, burn and soft repair write the memory model's
 repair state, and a burn merges each record before it removes the record's
-slots from the result store. A repair command from a CTRL packet enters the
-queue of four, and an arriving command that finds four waiting is counted as
-an overflow. The commands wait until every session that was open when the
-first of them found the queue empty has ended, as the test reports it, and
-then run in order. The model does not time a running command, so a command
-that meets no session runs at once. It also assumes that every open session
-holds its grant, which is true while the sessions stay within the chip-wide
-cap. A session that is still open when a command changes the repair state was
-waiting for its grant, so the model tests its memories again with the new
-state. After a core reset in mid-burn the model accepts the array only when it
+slots from the result store.
+
+Repair commands from CTRL packets and from ``COMMAND`` writes enter one queue
+of four in the model, in the cycle in which they reach the block's queue. That
+is the cycle after the edge that samples a CTRL trailer, and the cycle of the
+edge that completes a write, with the packet first. The model keeps the start
+and the end of every command as a window of cycles. A command that waits
+behind no running command starts nine cycles after the last grant. That cycle
+is exact when the model knows the grant cycle of every session ahead of the
+command, and is bounded once the test has seen the sessions end otherwise. A
+command behind a running one starts when that one has finished. A command runs
+for at least one control-ring round trip (``NODE_COUNT`` + 2 cycles), an
+analyze, also the one in a burn, for at least three cycles per node, a load for
+at least one read latency per word read, and a burn for at least one pulse and
+one low cycle per bit blown. The upper bound is that of an analyze of every
+node, plus the pulses and reads. An arriving command sees the level of its own
+cycle before any start, so it is dropped when four commands wait whose starts
+lie in that cycle or later. When a start window spans the arrival, the model
+leaves the overflow count open and says so in the log. The queue level and the
+busy bit of ``FUSE_STATUS`` are compared outside these windows, and the test
+closes every window when it reads the queue empty and no command running.
+
+The effects of the commands on the repair state are applied in queue order once
+the sessions that were open when the first of them found the queue empty and no
+command running have ended in the model, as the test reports it. The node
+pages that a command writes stay open until it may have finished. The model
+assumes that every such session holds its grant, which is true while the
+sessions stay within the chip-wide cap. A session that is still open when a
+command changes the repair state was waiting for its grant, so the model tests
+its memories again with the new state. After a core reset in mid-burn the model accepts the array only when it
 holds a prefix of the burn's programming order (whole words, part of one word,
 nothing behind it, and the done bit only on a complete block), and then walks
 it as the load after reset must. The register model (``enf_reg_model.svh``)
@@ -97,7 +117,11 @@ An accepted MBIST session with memories raises its request two cycles after
 the cycle in which its trailer is delivered, and the scheduler model grants
 one request a cycle to the first requesting node at or after the round-robin
 pointer, within the cap in force in the cycle before the grant and outside
-repair commands. An open session takes its lane count from its grant. When the
+repair commands. The lanes of a grant that falls in one cycle are given again
+from the next cycle. The scheduler holds its grants from the cycle after a
+repair command arrives until the command has finished, and a grant that it
+gives in the arrival cycle still appears, so the command waits for that
+session. An open session takes its lane count from its grant. When the
 grant cycle is known, the model builds the session's lane plan from the memory
 sizes and the March program and releases the grant in the cycle after the
 request falls, two cycles after the last done pulse. The grant cycle is known
@@ -111,9 +135,11 @@ sets it again. ``BIST_STATUS`` is compared in full, in the cycle in which the
 APB read or the check stage of the controller frame takes it, while no request
 is outstanding, and with requests outstanding as long as every grant has a
 known cycle or none can have fallen yet (its request cycle plus 13 cycles plus
-the operations of its longest memory), the pointer is known, no repair command
-may hold the grants and no requesting node has been disabled or powered off
-without the model having applied it. Otherwise only the pointer is compared.
+the operations of its longest memory), the pointer is known, the model knows
+whether a repair command holds the grants in that cycle and no requesting node
+has been disabled or powered off without the model having applied it. The hold
+is known from the cycle after a command arrives up to the earliest end of the
+last command, and again after its latest end. Otherwise only the pointer is compared.
 The node interrupt bits are set from the rising edges of the model's flags,
 from the command error count and from ``results_lost``. A bit whose flag the
 model cannot know yet is left open until it rises. The BIST idle event is set when the last grant is released.
@@ -1063,7 +1089,7 @@ checker declares.
    * - ``enf_cmd_queue_checker``
      - ``c_overflow_at_start``
      - A command arrives at a full queue in the cycle in which one starts.
-     - Repair commands against MBIST sessions, review case 2
+     - Repair commands against MBIST sessions (``top_fuse_overflow``)
    * - ``enf_sched_checker``
      - ``c_grant_clipped``
      - A grant fills the cap.
@@ -1413,7 +1439,14 @@ The findings of the design review keep their tests in the review tables.
        session refuses the soft repair and tests its memory with the burned
        slots. ``top_fuse_ctrl_queue`` sends the same four commands, a fifth
        and two undefined words in CTRL packets, and the model's queue runs
-       them when the granted session ends.
+       them when the granted session ends. ``top_fuse_overflow`` queues four
+       commands behind a session whose grant cycle the model knows, writes
+       ``COMMAND`` so that a fifth arrives in the cycle in which the model
+       starts the oldest and a sixth two cycles later, and leaves the outcome
+       of each to the model. It then sends four CTRL commands and a fifth
+       behind a run-time load of a full array while a session waits.
+       ``BIST_STATUS`` must be compared in full while the commands hold the
+       grants.
      - in make test
    * - Core reset in mid-burn
      - ``top_fuse_cut`` resets the core during five burns, in the analyze

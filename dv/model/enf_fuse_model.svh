@@ -217,7 +217,143 @@ class enf_fuse_walk;
   endfunction
 endclass
 
+// Cycles of the repair commands: arrival, start and end of each, as windows where the
+// specification leaves the cycle open. A command is waiting from the cycle after its arrival to
+// its start, and the scheduler holds its grants from the cycle after its arrival to its end.
+typedef struct {
+  int unsigned code;
+  longint      arrival;
+  longint      start_min;
+  longint      start_max;
+  longint      end_min;
+  longint      end_max;
+} enf_command_span_t;
+
+class enf_command_timing;
+  localparam longint Never = 64'h3FFF_FFFF_FFFF_FFFF;
+  // the hold may outlast the end by its own register
+  localparam longint HoldTail = 2;
+
+  enf_command_span_t spans[$];
+  longint idle_cycle;
+  bit first_from_reset;
+
+  function void reset();
+    spans.delete();
+    idle_cycle = -1;
+    first_from_reset = 1'b0;
+  endfunction
+
+  function int add(input int unsigned code, input longint arrival);
+    enf_command_span_t span;
+    span.code = code;
+    span.arrival = arrival;
+    span.start_min = arrival + 1;
+    span.start_max = Never;
+    span.end_min = arrival + 1;
+    span.end_max = Never;
+    spans.push_back(span);
+    return spans.size() - 1;
+  endfunction
+
+  // the test saw no command waiting or running in this cycle
+  function void seen_idle(input longint cycle);
+    if (cycle > idle_cycle) idle_cycle = cycle;
+    apply_idle();
+  endfunction
+
+  function void apply_idle();
+    longint cycle = idle_cycle;
+    foreach (spans[i]) begin
+      if (spans[i].arrival >= cycle) continue;
+      if (spans[i].start_max > cycle) spans[i].start_max = cycle;
+      if (spans[i].end_max > cycle) spans[i].end_max = cycle;
+      if (spans[i].start_min > spans[i].start_max) spans[i].start_min = spans[i].start_max;
+      if (spans[i].end_min > spans[i].end_max) spans[i].end_min = spans[i].end_max;
+    end
+  endfunction
+
+  // commands waiting in a cycle, as FUSE_STATUS and an arriving command see them
+  function void level(input longint cycle, output int unsigned value, output bit sure);
+    value = 0;
+    sure = 1'b1;
+    foreach (spans[i]) begin
+      if (spans[i].arrival >= cycle) continue;
+      if (cycle <= spans[i].start_min) value++;
+      else if (cycle <= spans[i].start_max) sure = 1'b0;
+    end
+  endfunction
+
+  function void busy(input longint cycle, output bit value, output bit sure);
+    value = 1'b0;
+    sure = 1'b1;
+    foreach (spans[i]) begin
+      if (spans[i].start_max != Never && cycle > spans[i].start_max + 1 &&
+          cycle < spans[i].end_min) begin
+        value = 1'b1;
+      end else if (cycle >= spans[i].start_min && (spans[i].end_max == Never ||
+                                                     cycle <= spans[i].end_max + 2)) begin
+        sure = 1'b0;
+      end
+    end
+    if (value) sure = 1'b1;
+  endfunction
+
+  function void hold(input longint cycle, output bit value, output bit sure);
+    value = 1'b0;
+    sure = 1'b1;
+    foreach (spans[i]) begin
+      // the hold of the load after reset rises with the end of the reset, left open here
+      if (i == 0 && first_from_reset && cycle <= spans[i].arrival + 2 &&
+          cycle >= spans[i].arrival - 1) begin
+        sure = 1'b0;
+        continue;
+      end
+      if (cycle <= spans[i].arrival) continue;
+      if (cycle <= spans[i].end_min) value = 1'b1;
+      else if (spans[i].end_max == Never || cycle <= spans[i].end_max + HoldTail) sure = 1'b0;
+    end
+    if (value) sure = 1'b1;
+  endfunction
+
+  function bit held(input longint cycle);
+    bit value;
+    bit sure;
+    hold(cycle, value, sure);
+    return value || !sure;
+  endfunction
+
+  function bit hold_sure(input longint cycle);
+    bit value;
+    bit sure;
+    hold(cycle, value, sure);
+    return sure;
+  endfunction
+
+  // first cycle after this one in which the hold can change
+  function longint hold_change(input longint cycle);
+    longint next = Never;
+    foreach (spans[i]) begin
+      longint edges[3] = '{spans[i].arrival + 1, spans[i].end_min + 1,
+                           spans[i].end_max == Never ? Never : spans[i].end_max + HoldTail + 1};
+      foreach (edges[e]) if (edges[e] > cycle && edges[e] < next) next = edges[e];
+    end
+    return next;
+  endfunction
+
+  // last cycle in which a command may still hold the grants, Never while one is open
+  function longint hold_end();
+    longint last = 0;
+    foreach (spans[i]) begin
+      longint end_cycle = spans[i].end_max == Never ? Never : spans[i].end_max + HoldTail;
+      if (end_cycle > last) last = end_cycle;
+    end
+    return last;
+  endfunction
+endclass
+
 typedef class enf_ref_model;
+typedef class enf_irq_model;
 
 // Fuse status, command queue and array. The repair registers, fused bits, unrepairable flags and
 // result stores belong to the memory model of each candidate world, and every command here
@@ -255,9 +391,21 @@ class enf_fuse_model;
 
   // command queue, with the sessions whose grant the waiting commands wait out
   localparam int unsigned QueueDepth = 4;
+  localparam longint Never = 64'h3FFF_FFFF_FFFF_FFFF;
   int unsigned     waiting[$];
+  int              waiting_span[$];
   logic [MaxNodeCount-1:0] ahead;
   longint          ahead_start[MaxNodeCount];
+
+  // cycles of the commands, and what the run time of each depends on
+  enf_command_timing timing;
+  longint          span_min_cycles[$];
+  longint          span_max_cycles[$];
+  int unsigned     pulse_width;
+  int unsigned     read_latency_min;
+  int unsigned     command_pulses;
+  int unsigned     command_reads;
+  bit              overflow_unsure;
   int unsigned     done_events;
   int unsigned     error_events;
   logic [MaxNodeCount-1:0] refused;
@@ -270,6 +418,9 @@ class enf_fuse_model;
   function new(input int unsigned node_count, input bit enable_bira);
     this.node_count = node_count;
     this.enable_bira = enable_bira;
+    timing = new();
+    pulse_width = 32'hF00;
+    read_latency_min = 1;
     foreach (powered[k]) powered[k] = 1'b1;
     foreach (unrepairable[k]) unrepairable[k] = '0;
     core_reset();
@@ -293,7 +444,13 @@ class enf_fuse_model;
     undefined = '0;
     analyze = '{default: '0};
     waiting.delete();
+    waiting_span.delete();
     ahead = '0;
+    timing.reset();
+    span_min_cycles.delete();
+    span_max_cycles.delete();
+    overflow_unsure = 1'b0;
+    pulse_width = 32'hF00;
     refused = '0;
   endfunction
 
@@ -380,6 +537,7 @@ class enf_fuse_model;
     header_error = walk.header_error;
     last_load_reads = walk.words_read;
     last_load_merges = walk.merges.size();
+    command_reads += walk.words_read;
     refresh();
   endfunction
 
@@ -461,6 +619,9 @@ class enf_fuse_model;
       no_space = 1'b1;
       return;
     end
+    foreach (block[i]) command_pulses += $countones(block[i]);
+    command_pulses++;
+    command_reads += 2 * block.size() + 2;
     foreach (block[i]) begin
       logic [WordWidth-1:0] blown = words[base+i] | (block[i] & ~stuck[base+i]);
       words[base+i] = blown;
@@ -540,6 +701,8 @@ class enf_fuse_model;
     command_known = 1'b1;
     node_error = 1'b0;
     node_error_unsure = 1'b0;
+    command_pulses = 0;
+    command_reads = 0;
     case (code)
       CTRL_REPAIR_ANALYZE, CTRL_REPAIR_BURN, CTRL_LOAD_BIRA: begin
         if (!enable_bira) begin
@@ -584,30 +747,61 @@ class enf_fuse_model;
     error_events++;
   endfunction
 
-  // A repair command that finds the queue empty waits for the sessions open at that moment. The
-  // scheduler grants no session while a command waits, so later sessions queue behind it. The
-  // model assumes that every open session then holds its grant, which holds while the sessions
-  // stay within the chip-wide cap.
-  function bit enqueue(input int unsigned code);
-    if (waiting.size() == QueueDepth) begin
+  // A repair command that finds the queue empty and no command running waits for the sessions
+  // open at that moment. The scheduler grants no session while a command waits or runs, so later
+  // sessions queue behind it. The model assumes that every open session then holds its grant,
+  // which holds while the sessions stay within the chip-wide cap. The arriving command sees the
+  // level from before any start in its own cycle.
+  function bit command_arrive(input longint cycle, input int unsigned code);
+    int unsigned level;
+    bit sure;
+    int span;
+    plan_commands();
+    timing.level(cycle, level, sure);
+    if (!sure) begin
+      overflow_unsure = 1'b1;
+      $display("fuse model: command %0d in cycle %0d meets a start whose cycle is open", code,
+               cycle);
+    end
+    if (level >= QueueDepth) begin
       if (overflows != '1) overflows++;
       error_events++;
       return 1'b0;
     end
-    if (waiting.size() == 0) begin
+    if (waiting.size() == 0 && timing.hold_end() < cycle) begin
       ahead = open_sessions();
       for (int unsigned k = 0; k < node_count; k++) begin
         enf_mem_node node = state(k);
         ahead_start[k] = ahead[k] ? node.session_start : -1;
       end
     end
+    span = timing.add(code, cycle);
+    span_min_cycles.push_back(shortest_command(code));
+    span_max_cycles.push_back(Never);
     waiting.push_back(code);
+    waiting_span.push_back(span);
     void'(start_ready());
+    plan_commands();
     return 1'b1;
   endfunction
 
-  // The waiting commands start once every session ahead of them has ended. A command's run time
-  // is not modelled, so they run one after another at once.
+  // the load after reset, a command with no arrival that runs from the first cycle
+  function void boot_span(input longint first_cycle, input longint last_cycle);
+    int span;
+    timing.reset();
+    span_min_cycles.delete();
+    span_max_cycles.delete();
+    span = timing.add(CTRL_LOAD_FUSE, first_cycle - 1);
+    timing.spans[span].start_min = first_cycle - 1;
+    timing.spans[span].start_max = first_cycle - 1;
+    timing.first_from_reset = 1'b1;
+    span_min_cycles.push_back(longint'(last_load_reads) * longint'(read_latency_min));
+    span_max_cycles.push_back(last_cycle - first_cycle);
+    plan_commands();
+  endfunction
+
+  // Waiting commands run their effects once every session ahead of them has ended in the model,
+  // which is when the test has seen it end. Their cycles are planned apart from that.
   function bit start_ready();
     if (waiting.size() == 0) return 1'b0;
     for (int unsigned k = 0; k < node_count; k++) begin
@@ -617,8 +811,146 @@ class enf_fuse_model;
       end
     end
     ahead = '0;
-    while (waiting.size() != 0) run_queued(waiting.pop_front());
+    while (waiting.size() != 0) begin
+      int span = waiting_span.pop_front();
+      run_queued(waiting.pop_front());
+      span_min_cycles[span] = shortest_run(timing.spans[span].code);
+      span_max_cycles[span] = longest_run(timing.spans[span].code);
+    end
+    plan_commands();
     return 1'b1;
+  endfunction
+
+  // A command runs for at least one control-ring round trip, and an analyze, also in a burn,
+  // reads every node at one access every other cycle. The pulses and reads of the eFuse macro
+  // add their own cycles, and the upper bound covers an analyze of every node.
+  function longint shortest_command(input int unsigned code);
+    if (!enable_bira && code != CTRL_LOAD_FUSE) return 1;
+    if (code == CTRL_REPAIR_ANALYZE || code == CTRL_REPAIR_BURN) return 3 * longint'(node_count);
+    return longint'(node_count) + 2;
+  endfunction
+
+  function longint shortest_run(input int unsigned code);
+    longint cycles = shortest_command(code);
+    longint width = pulse_width == 0 ? 1 : longint'(pulse_width);
+    longint fuse_cycles = longint'(command_pulses) * (width + 1) +
+        longint'(command_reads) * longint'(read_latency_min);
+    if (code == CTRL_LOAD_FUSE || code == CTRL_REPAIR_BURN) begin
+      if (fuse_cycles > cycles) cycles = fuse_cycles;
+    end
+    return cycles;
+  endfunction
+
+  function longint longest_run(input int unsigned code);
+    longint width = pulse_width == 0 ? 1 : longint'(pulse_width);
+    return 300 * longint'(node_count) + 6000 + longint'(command_pulses) * (width + 16) +
+        longint'(command_reads) * 26;
+  endfunction
+
+  // Cycle windows of every command. A command behind a running one starts once it has finished,
+  // with the busy bit low for one cycle between them. One that waits behind no command starts
+  // nine cycles after the last grant, or as soon as it arrived when that has passed.
+  function void plan_commands();
+    foreach (timing.spans[i]) begin
+      enf_command_span_t span = timing.spans[i];
+      longint low;
+      longint high;
+      // a start window, once bounded, keeps the state of the queue in which it was found
+      if (span.start_max != Never || i == 0 && timing.first_from_reset) begin
+        low = span.start_min;
+        high = span.start_max;
+      end else if (i > 0 && timing.spans[i-1].end_max >= span.arrival) begin
+        enf_command_span_t previous = timing.spans[i-1];
+        low = previous.end_min > span.arrival ? previous.end_min : span.arrival + 1;
+        high = previous.end_max == Never ? Never : previous.end_max + 2;
+        if (high != Never && high < span.arrival + 1) high = span.arrival + 1;
+      end else begin
+        settle_window(span.arrival, low, high);
+      end
+      if (span.start_max != Never && span.start_max < high) high = span.start_max;
+      if (low > high) low = high;
+      span.start_min = low;
+      span.start_max = high;
+      span.end_min = low + span_min_cycles[i];
+      span.end_max = (high == Never || span_max_cycles[i] == Never) ? Never :
+          high + span_max_cycles[i];
+      timing.spans[i] = span;
+    end
+    timing.apply_idle();
+  endfunction
+
+  // The last grant before a command, from the scheduler of the first candidate world: exact for
+  // a session whose grant falls at a known cycle, else known only once the session has ended.
+  function void settle_window(input longint arrival, output longint low, output longint high);
+    enf_irq_model irq;
+    longint last_grant = -1;
+    bit known = 1'b1;
+    low = arrival + 1;
+    high = arrival + 9;
+    if (model == null || model.worlds.size() == 0) return;
+    irq = model.worlds[0].irq;
+    for (int unsigned k = 0; k < node_count; k++) begin
+      if (irq.grant[k] == 0) continue;
+      if (irq.release_at[k] == Never) known = 1'b0;
+      else if (irq.release_at[k] - 1 > last_grant) last_grant = irq.release_at[k] - 1;
+    end
+    if (irq.last_release_exact) begin
+      if (irq.last_release - 1 > last_grant) last_grant = irq.last_release - 1;
+    end else if (irq.last_release + 8 > high) begin
+      high = irq.last_release + 8;
+    end
+    if (!known) begin
+      high = Never;
+      return;
+    end
+    if (last_grant >= arrival) begin
+      low = last_grant + 9;
+      high = last_grant + 9;
+    end else begin
+      if (last_grant + 9 > low) low = last_grant + 9;
+      if (last_grant + 9 > high) high = last_grant + 9;
+    end
+  endfunction
+
+  // the test saw no command waiting or running in this cycle
+  function void commands_seen_idle(input longint cycle);
+    timing.seen_idle(cycle);
+  endfunction
+
+  // queue level and busy bit of FUSE_STATUS in a cycle, and whether the model knows them
+  function logic [WordWidth-1:0] status_at(input longint cycle);
+    int unsigned level;
+    bit busy;
+    bit sure;
+    timing.level(cycle, level, sure);
+    timing.busy(cycle, busy, sure);
+    return status(level, busy);
+  endfunction
+
+  // The model applies a command's effects before the block has finished it, so while any
+  // command may still run only the queue level, busy and bira_absent are compared.
+  function logic [WordWidth-1:0] status_care_at(input longint cycle);
+    logic [WordWidth-1:0] care = status_care();
+    int unsigned level;
+    bit busy;
+    bit sure;
+    if (timing.hold_end() >= cycle) begin
+      care = '0;
+      care[20:18] = '1;
+      care[16] = 1'b1;
+      care[12] = 1'b1;
+    end
+    for (longint c = cycle - 2; c <= cycle + 2; c++) begin
+      timing.level(c, level, sure);
+      if (!sure) care[20:18] = '0;
+      timing.busy(c, busy, sure);
+      if (!sure) care[12] = 1'b0;
+    end
+    return care;
+  endfunction
+
+  function logic [WordWidth-1:0] command_errors_care();
+    return overflow_unsure ? 32'hFFFF_0000 : '1;
   endfunction
 
   // one command from the queue, with its interrupt events and the nodes that refused it

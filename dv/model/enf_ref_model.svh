@@ -243,21 +243,49 @@ class enf_model_context;
       return;
     end
     if (word[3:0] == 4'd0) return;
+    // the command reaches the queue in the cycle after the edge that sampled the trailer
     packet_commands.push_back(word);
-    if (!fuse.enqueue(int'(word[3:0]))) begin
-      log_setup($sformatf("overflow %0d", cycle), cycle, $sformatf("CTRL command %0d dropped, queue full", word[3:0]), -1);
+    repair_command_arrive(cycle + 1, int'(word[3:0]), "CTRL");
+  endfunction
+
+  // COMMAND writes act in the cycle of the edge that completes them, after a CTRL command of
+  // the same cycle. Code 5 clears the ingress errors and is not queued.
+  function void command_write(input longint cycle, input logic [WordWidth-1:0] data);
+    int unsigned code = int'(data[3:0]);
+    if (fuse == null || code == 0 || code == CTRL_CLEAR_ERRORS) return;
+    if (code > CTRL_CLEAR_ERRORS) begin
+      fuse.undefined_command();
+      log_setup($sformatf("undefined write %0d", cycle), cycle, $sformatf("undefined COMMAND %0d", code), -1);
       return;
     end
+    repair_command_arrive(cycle, code, "COMMAND");
+  endfunction
 
-    // status stays open while commands wait for a session, until the test sees the queue empty
-    if (fuse.waiting.size() != 0) fuse_open_until = 64'h7FFF_FFFF_FFFF_FFFF;
-    else fuse_open_until = ((fuse_open_until > cycle) ? fuse_open_until : cycle) + command_bound();
-    log_setup($sformatf("command %0d", cycle), cycle, $sformatf("CTRL command %0d", word[3:0]), -1);
+  // The fuse status and the repair state stay open until every command has finished, which the
+  // model bounds and the test narrows when it sees the queue empty.
+  function void repair_command_arrive(input longint cycle, input int unsigned code,
+                                      input string source);
+    longint last;
+    if (!fuse.command_arrive(cycle, code)) begin
+      log_setup($sformatf("overflow %0d %s", cycle, source), cycle, $sformatf("%s command %0d dropped, queue full", source, code), -1);
+      return;
+    end
+    last = fuse.timing.hold_end();
+    if (last < cycle + command_bound()) last = cycle + command_bound();
+    if (last > fuse_open_until) fuse_open_until = last;
+    log_setup($sformatf("command %0d %s", cycle, source), cycle, $sformatf("%s command %0d", source, code), -1);
+  endfunction
+
+  // whether the hold of the grants for a repair command is known in a cycle
+  function bit command_hold_known(input longint cycle);
+    return fuse == null ? cycle >= fuse_open_until : fuse.timing.hold_sure(cycle);
   endfunction
 
   // commands that waited out a session that has now ended
   function void session_closed();
-    if (fuse != null) void'(fuse.start_ready());
+    if (fuse == null) return;
+    void'(fuse.start_ready());
+    fuse.plan_commands();
   endfunction
 
   // entries are shared by every candidate world, so a repeated key only widens the node set
@@ -384,6 +412,7 @@ class enf_model_world;
     mem = new[node_count];
     foreach (mem[k]) mem[k] = new(k);
     irq = new(node_count);
+    if (ctx.fuse != null) irq.commands = ctx.fuse.timing;
     reset_state(0);
   endfunction
 
@@ -733,7 +762,7 @@ class enf_model_world;
         logic [WordWidth-1:0] care;
         bist_status_word(fill_cycle, word, care);
         ring_care &= care;
-        if (fill_cycle < ctx.fuse_open_until) ring_care[17] = 1'b0;
+        if (!ctx.command_hold_known(fill_cycle)) ring_care[17] = 1'b0;
       end
       8: begin
         word[7:0] = ctx.node_count[7:0];
@@ -754,7 +783,7 @@ class enf_model_world;
       irq.advance(cycle, ctx.mem, ctx.fuse_open_until);
       take_grants();
     end
-    exact = cycle == irq.sched_cycle && irq.pointer_known && cycle >= ctx.fuse_open_until &&
+    exact = cycle == irq.sched_cycle && irq.pointer_known && ctx.command_hold_known(cycle) &&
         cycle < irq.release_bound();
     for (int k = 0; k < int'(node_count) && exact; k++) begin
       bit powered_off;
@@ -2039,6 +2068,12 @@ class enf_ref_model;
   function void bist_status(output logic [WordWidth-1:0] word, output logic [WordWidth-1:0] care);
     irq_sync();
     worlds[0].irq.bist_status(word, care);
+  endfunction
+
+  // a COMMAND write that completed at this edge
+  function void command_write(input longint cycle, input logic [WordWidth-1:0] data);
+    irq_sync();
+    ctx.command_write(cycle, data);
   endfunction
 
   // BIST_STATUS as an APB read in that cycle returns it, for a cycle whose requests the model

@@ -203,6 +203,15 @@ class enf_irq_model;
   bit          held;
   bit          bist_idle;
 
+  // repair commands that hold the grants, and the last grant to fall before one starts
+  enf_command_timing commands;
+  longint      last_release;
+  bit          last_release_exact;
+
+  // lanes of grants that fell in this cycle, which another node can hold one cycle later
+  longint      freed_cycle;
+  int unsigned freed_lanes;
+
   // node interrupts
   logic [8:0]  node_status[MaxNodeCount];
   logic [8:0]  node_level[MaxNodeCount];
@@ -241,6 +250,10 @@ class enf_irq_model;
     unblock_min = Never;
     held = 1'b0;
     bist_idle = 1'b0;
+    last_release = cycle;
+    last_release_exact = 1'b1;
+    freed_cycle = -1;
+    freed_lanes = 0;
   endfunction
 
   function enf_irq_model copy();
@@ -262,6 +275,11 @@ class enf_irq_model;
     other.unblock_min = unblock_min;
     other.held = held;
     other.bist_idle = bist_idle;
+    other.commands = commands;
+    other.last_release = last_release;
+    other.last_release_exact = last_release_exact;
+    other.freed_cycle = freed_cycle;
+    other.freed_lanes = freed_lanes;
     other.node_status = node_status;
     other.node_level = node_level;
     other.node_open = node_open;
@@ -332,12 +350,46 @@ class enf_irq_model;
   function void release_session(input int unsigned k);
     bit granted = grant[k] != 0;
     bit any = 1'b0;
+    if (granted) release_noted(k);
     request[k] = 0;
     grant[k] = 0;
     release_at[k] = Never;
     if (granted && sessions() == 0) bist_idle = 1'b1;
     for (int unsigned n = 0; n < node_count; n++) any |= request[n] != 0;
     if (!any) unsure = 1'b0;
+  endfunction
+
+  // A grant that falls at its predicted cycle gives the last grant cycle exactly. One that the
+  // model learns late fell at or before the cycle that the scheduler has reached.
+  function void release_noted(input int unsigned k);
+    if (release_at[k] != Never) begin
+      if (freed_cycle != release_at[k]) freed_lanes = 0;
+      freed_cycle = release_at[k];
+      freed_lanes += grant[k];
+      if (!last_release_exact || release_at[k] > last_release) last_release = release_at[k];
+      last_release_exact = 1'b1;
+    end else begin
+      last_release = sched_cycle;
+      last_release_exact = 1'b0;
+    end
+  endfunction
+
+  function int unsigned lanes_freed(input longint cycle);
+    return freed_cycle == cycle ? freed_lanes : 0;
+  endfunction
+
+  function bit command_hold(input longint cycle, input longint hold_until);
+    return commands != null ? commands.held(cycle) : cycle < hold_until;
+  endfunction
+
+  // A grant held from a cycle was given in the cycle before, under the hold of that cycle, so a
+  // grant given in the arrival cycle of a command still appears.
+  function bit grant_held_back(input longint cycle, input longint hold_until);
+    return commands != null ? commands.held(cycle - 1) : cycle < hold_until;
+  endfunction
+
+  function longint command_hold_change(input longint cycle, input longint hold_until);
+    return commands != null ? commands.hold_change(cycle - 1) + 1 : hold_until;
   endfunction
 
   // grants that fall on their own by this cycle
@@ -373,10 +425,10 @@ class enf_irq_model;
         next_change = request_cycle[k] + 1;
       end
     end
-    held = cycle < hold_until;
+    held = grant_held_back(cycle, hold_until);
     if (!found) return 1'b0;
     lanes = request[chosen] < limit ? request[chosen] : limit;
-    if (held || lanes_in_use() + lanes > limit) begin
+    if (held || lanes_in_use() + lanes_freed(cycle) + lanes > limit) begin
       // the block may leave this state at the earliest release of a grant
       longint earliest = held ? cycle : Never;
       if (held) unsure = 1'b1;
@@ -386,7 +438,10 @@ class enf_irq_model;
         end
       end
       if (earliest < unblock_min) unblock_min = earliest;
-      if (held && hold_until < next_change) next_change = hold_until;
+      if (freed_cycle == cycle && cycle + 1 < next_change) next_change = cycle + 1;
+      if (held && command_hold_change(cycle, hold_until) < next_change) begin
+        next_change = command_hold_change(cycle, hold_until);
+      end
       return 1'b0;
     end
     if (count == 1) pointer_known = 1'b1;
@@ -418,7 +473,7 @@ class enf_irq_model;
     end
     release_due(horizon);
     if (horizon > sched_cycle) sched_cycle = horizon;
-    held = horizon < hold_until;
+    held = command_hold(horizon, hold_until);
   endfunction
 
   // Grants that follow a release that the model learns late, given one after another as the
@@ -429,7 +484,7 @@ class enf_irq_model;
     late = 1'b1;
     while (decide(sched_cycle + 1, mem, hold_until, next_change)) ;
     late = 1'b0;
-    held = sched_cycle < hold_until;
+    held = command_hold(sched_cycle, hold_until);
   endfunction
 
   // earliest cycle in which a grant that the model holds may already have fallen in the block

@@ -124,7 +124,8 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
     "top_fuse_boot", "top_fuse_target4", "top_fuse_parity", "top_fuse_header", "top_fuse_runtime",
         "top_fuse_queue", "top_fuse_reset", "top_fuse_burn", "top_fuse_retest", "top_fuse_stuck",
         "top_fuse_soft", "top_fuse_session", "top_fuse_ctrl_queue", "top_fuse_cut", "top_fuse_flow",
-        "top_fuse_power", "top_fuse_header_stuck", "top_fuse_first", "top_fuse_images": begin
+        "top_fuse_power", "top_fuse_header_stuck", "top_fuse_first", "top_fuse_images",
+        "top_fuse_overflow": begin
       enf_fuse_case_e kind;
       enf_test_fuse fuse_test;
       case (name)
@@ -146,6 +147,7 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
         "top_fuse_header_stuck": kind = FUSE_HEADER_STUCK;
         "top_fuse_first": kind = FUSE_FIRST;
         "top_fuse_images": kind = FUSE_IMAGES;
+        "top_fuse_overflow": kind = FUSE_OVERFLOW;
         default: kind = FUSE_BOOT;
       endcase
       fuse_test = enf_fuse_test_create(env, name, kind);

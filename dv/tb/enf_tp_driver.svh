@@ -210,6 +210,7 @@ class enf_tp_driver;
       if (!power_state[node]) fuse.node_error_open = 1'b1;
     end
     model.ctx.fuse_open_until = longint'(release_edge) + 13 * fuse.last_load_reads + 2 * model.node_count + 64;
+    fuse.boot_span(longint'(release_edge) + 2, model.ctx.fuse_open_until);
     if (use_apb) begin
       enable_written = '1;
       enable_state = '1;

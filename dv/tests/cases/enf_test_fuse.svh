@@ -17,14 +17,13 @@ typedef enum int {
   FUSE_POWER,
   FUSE_HEADER_STUCK,
   FUSE_FIRST,
-  FUSE_IMAGES
+  FUSE_IMAGES,
+  FUSE_OVERFLOW
 } enf_fuse_case_e;
 
 class enf_test_fuse extends enf_test_ctrl;
   enf_fuse_case_e kind;
   int unsigned    image_end;
-  int unsigned    done_events_seen;
-  int unsigned    error_events_seen;
 
   function new(input enf_env env, input string name, input enf_fuse_case_e kind);
     super.new(name, env);
@@ -89,6 +88,7 @@ class enf_test_fuse extends enf_test_ctrl;
       describe_memories();
       random_faults(6, 2);
     end
+    env.fuse.read_latency_min = efuse.latency_min;
     image_end = address;
     note($sformatf("fuse image of %0d words", image_end));
   endfunction
@@ -149,6 +149,7 @@ class enf_test_fuse extends enf_test_ctrl;
     enf_word_t status;
     bit slverr;
     int unsigned order[$] = '{CTRL_REPAIR_ANALYZE, CTRL_LOAD_FUSE, CTRL_REPAIR_BURN, CTRL_LOAD_BIRA};
+    logic [15:0] overflows_before;
     env.begin_case("command queue");
     wait_fuse_idle();
     env.model.ctx.fuse_open_until = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -157,20 +158,15 @@ class enf_test_fuse extends enf_test_ctrl;
     read_reg(16'h070, status, slverr);
     check(status[12] && status[20:18] == 3'd4 && status[24:21] == CTRL_LOAD_FUSE, $sformatf(
           "FUSE_STATUS %08h with one load running and four waiting", status));
+    overflows_before = env.fuse.overflows;
     write_reg(16'h060, 32'(CTRL_REPAIR_ANALYZE));
-    if (env.fuse.overflows != '1) env.fuse.overflows++;
-    command_error_irq = 1'b1;
-    for (int unsigned code = 6; code < 16; code++) begin
-      write_reg(16'h060, 32'(code));
-      if (env.fuse.undefined != '1) env.fuse.undefined++;
-    end
+    check(env.fuse.overflows != overflows_before,
+          "the model takes a fifth command behind the running load");
+    for (int unsigned code = 6; code < 16; code++) write_reg(16'h060, 32'(code));
     void'(env.send(env.make_packet(OP_CTRL, DEST_CONTROLLER, 0, 1'b0, '{32'h0000_0011})));
     env.settle();
+    model_sync();
     expect_reg(16'h064, {env.fuse.undefined, env.fuse.overflows}, "COMMAND_ERRORS while queued");
-    env.fuse.run_command(CTRL_LOAD_FUSE);
-    foreach (order[i]) env.fuse.run_command(order[i]);
-    command_done_irq = 1'b1;
-    if (command_failed()) command_error_irq = 1'b1;
     wait_fuse_idle();
     whole_state("after the queue");
   endtask
@@ -310,37 +306,9 @@ class enf_test_fuse extends enf_test_ctrl;
     if (state.flags() != '0) node_irq_seen[node][2] = 1'b1;
   endfunction
 
-  // a command that the model runs now, with the command error events of refused actions
-  function void model_command(input int unsigned code);
-    int unsigned errors[MaxNodeCount];
-    model_sync();
-    for (int unsigned node = 0; node < env.node_count; node++) begin
-      errors[node] = env.model.mem_node(node).error_count;
-    end
-    env.fuse.run_command(code);
-    for (int unsigned node = 0; node < env.node_count; node++) begin
-      if (env.model.mem_node(node).error_count != errors[node]) node_irq_seen[node][7] = 1'b1;
-    end
-  endfunction
-
-  // interrupt events of the commands that the model's queue took or ran since the last call
-  function void queue_events();
-    if (env.fuse.done_events != done_events_seen) command_done_irq = 1'b1;
-    if (env.fuse.error_events != error_events_seen) command_error_irq = 1'b1;
-    done_events_seen = env.fuse.done_events;
-    error_events_seen = env.fuse.error_events;
-    for (int unsigned node = 0; node < env.node_count; node++) begin
-      if (env.fuse.refused[node]) node_irq_seen[node][7] = 1'b1;
-    end
-    env.fuse.refused = '0;
-  endfunction
-
   task repair_command(input int unsigned code);
-    write_reg(16'h060, 32'(code));
     env.model.ctx.fuse_open_until = 64'h7FFF_FFFF_FFFF_FFFF;
-    model_command(code);
-    command_done_irq = 1'b1;
-    if (command_failed()) command_error_irq = 1'b1;
+    write_reg(16'h060, 32'(code));
     wait_fuse_idle();
   endtask
 
@@ -500,4 +468,5 @@ endclass
 `include "enf_test_fuse_ctrl.svh"
 `include "enf_test_fuse_cut.svh"
 `include "enf_test_fuse_flow.svh"
+`include "enf_test_fuse_overflow.svh"
 `include "enf_test_fuse_session.svh"

@@ -122,7 +122,7 @@ class enf_test_fuse_ctrl extends enf_test_fuse;
       end
     end while (fuse_status[12] || fuse_status[20:18] != '0);
     write_reg(16'h090, 32'h0);
-    env.model.ctx.fuse_open_until = longint'(cycle_count + 2);
+    commands_idle();
     check(waiting_samples != 0, "no sample while the queued commands ran");
 
     env.begin_case("waiting session after the commands");

@@ -75,7 +75,7 @@ class enf_test_fuse_cut extends enf_test_fuse;
     endcase
     note($sformatf("round %0d: block of %0d words at %0d, reset %0d cycles after pulse %0d",
                    round, block.size(), base, delay, target));
-    write_reg(16'h060, 32'(CTRL_REPAIR_BURN));
+    cut_command(CTRL_REPAIR_BURN);
     start = cycle_count;
     while (efuse.pulses - pulses_before < target && cycle_count - start < 400000) begin
       @(negedge env.vif.clk);
@@ -101,6 +101,15 @@ class enf_test_fuse_cut extends enf_test_fuse;
 
     after_release(old_release, mark, $sformatf("round %0d", round));
     check(!env.fuse.header_error, $sformatf("round %0d: the model finds a bad header", round));
+  endtask
+
+  // The burn that the reset cuts stays out of the model's queue, because the model would burn
+  // the whole block at once. The array that the reset leaves is taken from the macro instead.
+  task cut_command(input int unsigned code);
+    enf_apb_result result;
+    env.apb.transfer(1'b1, 16'h060, 32'(code), result);
+    check(result.completed && !result.slverr, "COMMAND write of the burn to cut");
+    command_done_irq = 1'b1;
   endtask
 
   function enf_tp_mark send_command(input int unsigned code);
@@ -130,10 +139,7 @@ class enf_test_fuse_cut extends enf_test_fuse;
             "%s: COMMAND write in the first cycle completed at edge %0d (release %0d)", when,
             result.complete_edge, env.driver.reset_release_edge));
       env.model.ctx.fuse_open_until = 64'h7FFF_FFFF_FFFF_FFFF;
-
-      // the model takes it now, ahead of the CTRL packet that it has not reached yet
-      env.fuse.run_command(CTRL_REPAIR_ANALYZE);
-      if (command_failed()) command_error_irq = 1'b1;
+      command_to_model(longint'(result.complete_edge), 32'(CTRL_REPAIR_ANALYZE));
       write_reg(16'h074, 32'(PulseCycles));
     end
     env.driver.wait_idle();

@@ -97,9 +97,8 @@ class enf_test_fuse_repair extends enf_test_fuse;
     int unsigned seen_removed = 0;
     enf_repair_reg_t expected;
     write_reg(16'h090, 32'd7);
-    write_reg(16'h060, 32'(CTRL_REPAIR_BURN));
     env.model.ctx.fuse_open_until = 64'h7FFF_FFFF_FFFF_FFFF;
-    model_command(CTRL_REPAIR_BURN);
+    write_reg(16'h060, 32'(CTRL_REPAIR_BURN));
     command_done_irq = 1'b1;
     if (command_failed()) command_error_irq = 1'b1;
     expected = env.fuse.repair_reg(node, memory);
@@ -115,7 +114,7 @@ class enf_test_fuse_repair extends enf_test_fuse;
       end
       read_reg(16'h070, status, slverr);
     end while (status[12] || status[20:18] != '0);
-    env.model.ctx.fuse_open_until = longint'(cycle_count + 2);
+    commands_idle();
     write_reg(16'h090, 32'h0);
     check(seen_pending != 0 && seen_removed != 0, $sformatf(
           "%s: pending slots of memory %0d seen %0d times before and %0d times after the burn",

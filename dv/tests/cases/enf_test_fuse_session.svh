@@ -60,8 +60,8 @@ class enf_test_fuse_session extends enf_test_fuse;
     @(negedge env.vif.clk);
     check(!env.vif.irq, "irq high before the queue overflows");
     write_reg(16'h060, 32'(CTRL_REPAIR_ANALYZE));
-    if (env.fuse.overflows != '1) env.fuse.overflows++;
-    command_error_irq = 1'b1;
+    check(env.fuse.waiting.size() == 4 && env.fuse.overflows != '0,
+          "the model takes a fifth command behind the session");
     expect_reg(16'h064, {env.fuse.undefined, env.fuse.overflows}, "COMMAND_ERRORS after a fifth command");
     expect_reg(16'h040, 32'h0000_0008, "IRQ_STATUS after the overflow", 32'h0000_0008);
     @(negedge env.vif.clk);
@@ -93,9 +93,8 @@ class enf_test_fuse_session extends enf_test_fuse;
     do read_node(LongNode, 1, word, slverr); while (word[16]);
     model_sync();
     session_ended(LongNode);
-    foreach (queued[i]) model_command(queued[i]);
-    command_done_irq = 1'b1;
-    if (command_failed()) command_error_irq = 1'b1;
+    check(env.fuse.waiting.size() == 0, "the model still holds commands after the session");
+    queue_events();
     write_reg(16'h090, 32'd4);
     do begin
       enf_word_t lanes;
@@ -110,7 +109,7 @@ class enf_test_fuse_session extends enf_test_fuse;
       end
     end while (fuse_status[12] || fuse_status[20:18] != '0);
     write_reg(16'h090, 32'h0);
-    env.model.ctx.fuse_open_until = longint'(cycle_count + 2);
+    commands_idle();
     check(waiting_samples != 0, "no sample while the queued commands ran");
 
     env.begin_case("waiting session after the commands");
@@ -135,6 +134,7 @@ function automatic enf_test_fuse enf_fuse_test_create(input enf_env env, input s
   enf_test_fuse_flow flow;
   enf_test_fuse_first first;
   enf_test_fuse_images images;
+  enf_test_fuse_overflow overflow;
   enf_test_fuse plain;
   case (kind)
     FUSE_RETEST, FUSE_STUCK, FUSE_SOFT: begin
@@ -164,6 +164,10 @@ function automatic enf_test_fuse enf_fuse_test_create(input enf_env env, input s
     FUSE_IMAGES: begin
       images = new(env, name, kind);
       return images;
+    end
+    FUSE_OVERFLOW: begin
+      overflow = new(env, name, kind);
+      return overflow;
     end
     default: begin
       plain = new(env, name, kind);

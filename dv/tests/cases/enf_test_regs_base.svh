@@ -15,6 +15,8 @@ virtual class enf_test_ctrl extends enf_test;
   bit              command_done_irq;
   bit              command_error_irq;
   int unsigned     fuse_polls;
+  int unsigned     done_events_seen;
+  int unsigned     error_events_seen;
   bit              fuse_preloaded;
   int unsigned     sched_reads_exact;
 
@@ -49,7 +51,10 @@ virtual class enf_test_ctrl extends enf_test;
     check(result.completed && result.slverr == expect_error, $sformatf(
           "apb write %04h %08h: pslverr %0b, expected %0b", addr, data, result.slverr, expect_error));
     if (!addr[15]) regs.block_write(addr, data);
-    if (addr == 16'h074) efuse.pulse_setting = data & 32'hFFFF;
+    if (addr == 16'h074) begin
+      efuse.pulse_setting = data & 32'hFFFF;
+      env.fuse.pulse_width = data[15:0];
+    end
     if (addr == 16'h008) env.model.release_time_at(longint'(result.complete_edge), data[15:0]);
     if (addr == 16'h00C) env.model.ctx.stall_limit = data[15:0];
     if (addr == 16'h004) begin
@@ -59,6 +64,10 @@ virtual class enf_test_ctrl extends enf_test;
     if (addr == 16'h060 && data[3:0] == CTRL_CLEAR_ERRORS) begin
       env.model.clear_errors_at(longint'(result.complete_edge));
     end
+    if (addr == 16'h060 && result.completed && !result.slverr) begin
+      command_to_model(longint'(result.complete_edge), data);
+    end
+    if (addr == 16'h040) queue_events();
     if (addr == 16'h040 && data[0]) error_events_cleared = current_error_events();
     if (addr == 16'h040 && data[2]) command_done_irq = 1'b0;
     if (addr == 16'h040 && data[3]) command_error_irq = 1'b0;
@@ -124,20 +133,33 @@ virtual class enf_test_ctrl extends enf_test;
     return longint'(world.error_total);
   endfunction
 
-  // a command through COMMAND, run by the model once the block reports it finished
+  // a command through COMMAND, which enters the model's queue as it enters the block's
   task command(input int unsigned code, input bit wait_done = 1'b1);
     write_reg(16'h060, 32'(code));
-    env.model.ctx.fuse_open_until = 64'h7FFF_FFFF_FFFF_FFFF;
-    if (code >= 1 && code <= 4) begin
-      env.fuse.run_command(code);
-      command_done_irq = 1'b1;
-      if (command_failed()) command_error_irq = 1'b1;
-    end else if (code > 5) begin
-      if (env.fuse.undefined != '1) env.fuse.undefined++;
-      command_error_irq = 1'b1;
-    end
     if (wait_done) wait_fuse_idle();
   endtask
+
+  // A COMMAND write reaches the queue in the cycle of the edge that completes it, after a CTRL
+  // command of the same cycle. The model is first brought up to the trailers sampled before that
+  // edge, and its scheduler no further than the cycle after it.
+  task command_to_model(input longint arrival, input enf_word_t data);
+    while (longint'(cycle_count) < arrival + 3) @(negedge env.vif.clk);
+    model_sync();
+    env.model.command_write(arrival, data);
+    queue_events();
+  endtask
+
+  // interrupt events of the commands that the model's queue took or ran since the last call
+  function void queue_events();
+    if (env.fuse.done_events != done_events_seen) command_done_irq = 1'b1;
+    if (env.fuse.error_events != error_events_seen) command_error_irq = 1'b1;
+    done_events_seen = env.fuse.done_events;
+    error_events_seen = env.fuse.error_events;
+    for (int unsigned node = 0; node < env.node_count; node++) begin
+      if (env.fuse.refused[node]) node_irq_seen[node][7] = 1'b1;
+    end
+    env.fuse.refused = '0;
+  endfunction
 
   function bit command_failed();
     return env.fuse.load_error || env.fuse.header_error || env.fuse.burn_error ||
@@ -158,8 +180,16 @@ virtual class enf_test_ctrl extends enf_test;
       end
       repeat (8) @(negedge env.vif.clk);
     end while (data[12] || data[20:18] != '0);
-    env.model.ctx.fuse_open_until = longint'(cycle_count + 2);
+    commands_idle();
   endtask
+
+  // the last FUSE_STATUS read showed no command waiting or running
+  function void commands_idle();
+    env.model.ctx.fuse_open_until = longint'(cycle_count + 2);
+    env.fuse.commands_seen_idle(longint'(cycle_count));
+    model_sync();
+    queue_events();
+  endfunction
 
   // values of the block registers that follow the rest of the block
   function void block_expect(input logic [15:0] offset, output enf_word_t expected,
@@ -180,10 +210,13 @@ virtual class enf_test_ctrl extends enf_test;
       16'h03C: node_lines(1, expected, care);
       16'h040: block_irq(expected, care);
       16'h054: env.model.bist_status(expected, care);
-      16'h064: expected = {env.fuse.undefined, env.fuse.overflows};
+      16'h064: begin
+        expected = {env.fuse.undefined, env.fuse.overflows};
+        care = env.fuse.command_errors_care();
+      end
       16'h070: begin
-        expected = env.fuse.status();
-        care = env.fuse.status_care();
+        expected = env.fuse.status_at(longint'(cycle_count));
+        care = env.fuse.status_care_at(longint'(cycle_count));
       end
       16'h078: begin
         expected = '0;
@@ -228,6 +261,7 @@ virtual class enf_test_ctrl extends enf_test;
     node_lines(1, lines[1], lines_care[1]);
     status = '0;
     care = '1;
+    queue_events();
     status[0] = current_error_events() > error_events_cleared;
     status[1] = (lines[0] | lines[1]) != '0;
     care[1] = status[1] || (lines_care[0] & lines_care[1]) == '1;
