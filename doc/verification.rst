@@ -336,7 +336,8 @@ own, with a reference written from the specification.
      - Runs
    * - ``unit_node``
      - Four nodes (0, 17, 42 and 63) on a short data ring and control ring,
-       with chain models behind ``scan_si`` and ``scan_so`` and no memories.
+       with chain models behind ``scan_si`` and ``scan_so``, and memories
+       only with the options below.
        A reference of each node predicts every word on both rings: routing
        and bypass, summary and page fills of pages 0 to 15, return fields,
        configuration by packet and by ``CFG_COMMIT``, MBIST and REPAIR
@@ -379,10 +380,34 @@ own, with a reference written from the specification.
        while its third memory is in test, are checked against request,
        operation and result timing typed from sections Test sequence and
        Test scheduler.
+
+       With ``+random_memories`` nodes 17 and 63 get small memories (2 to 8
+       words) with stuck-at and transition faults in their cells and spares,
+       and the random traffic runs their MBIST packets as whole sessions
+       under the scheduler's grant. A session model in the reference follows
+       section Session timing. It takes the grant cycle from the scheduler,
+       plans the lanes from it, and compares the request and every memory
+       operation (read or write, address and write data) in every cycle. It
+       finds the last done pulse, the end of the session, a stop by a disable
+       and one by a power-off. The March runs on the reference's copy of each
+       memory, with the repair registers applied, and the BIRA of the
+       shared reference model gives each result. The tested, failed and
+       repairable masks, the memory fail log, the result store, the
+       unrepairable flags and the status bits are compared once the session
+       has ended and its fields have settled, and the busy and done bits also
+       inside it. REPAIR actions and ``ACTION`` writes in a session must be
+       refused with code 2. Merges, ``REPAIR_CLEAR`` and ``STORE_REMOVE``
+       are held back from these nodes while a session is near, because they
+       would change the repair that it runs under. A power-off or core reset
+       clears the memories in both the SRAM model and the reference. The run
+       prints the sessions that ran, completed, were stopped by a disable and
+       were lost to a power-off, and fails unless each count, the failed
+       memories and the reads of settled results reach their minimum.
      - ``node_random`` and ``node_seed11`` (3,000 packets each),
        ``node_long`` (10,000 packets, with a broadcast write while a
        partition is off), ``node_cases``, ``node_memories``,
-       ``node_power_window`` and ``node_commit_in_capture``
+       ``node_power_window``, ``node_commit_in_capture`` and
+       ``node_random_memories`` (seeds 1, 2 and 3, 3,000 packets each)
    * - ``unit_mbist``
      - One node's MBIST engine, collars and memory fail log with SRAM models,
        a scheduler stub and a BIRA stub, against a reference run of every

@@ -119,6 +119,517 @@ package node_model_pkg;
     endfunction
   endclass
 
+  typedef struct {
+    bit write;
+    int unsigned address;
+    logic [MemDataWidth-1:0] data;
+    int unsigned element;
+    int unsigned background;
+  } memory_op_t;
+
+  // one selected memory of a session and its place in the lane plan
+  class memory_run;
+    int unsigned memory;
+    memory_op_t ops[$];
+    longint start;
+    longint done;
+    enf_dv_pkg::enf_mem_test test;
+    bit ran;
+  endclass
+
+  // MBIST sessions of a node with memories, from the session timing of the specification
+  class memory_session;
+    int unsigned slot;
+    int unsigned id;
+    enf_dv_pkg::enf_mem_context memories_shared;
+
+    // always-on part
+    logic [MemPerNode-1:0] unrepairable;
+    logic [MemPerNode-1:0] unrepairable_unsure;
+
+    // partition
+    enf_store_entry_t store[MemPerNode];
+    logic [MemPerNode-1:0] tested;
+    logic [MemPerNode-1:0] failed;
+    bit mbist_fail;
+    enf_mem_log_entry_t log_entries[$];
+    int unsigned log_overflow;
+    int unsigned lanes_requested;
+    int unsigned lanes_granted;
+    bit lanes_unsure;
+
+    // session in progress, and one that a power-off has cut in the cycle before its reset
+    bit open;
+    bit cut;
+    longint trailer;
+    longint grant_cycle;
+    longint stop_cycle;
+    longint last_done;
+    longint end_cycle;
+    longint quiet_from;
+    int unsigned requested;
+    logic [WordWidth-1:0] setup;
+    logic [WordWidth-1:0] elements[8];
+    memory_run runs[$];
+
+    // checks and tally
+    longint checked_cycles;
+    longint checked_operations;
+    longint checked_fields;
+    int unsigned sessions;
+    int unsigned completed;
+    int unsigned disabled;
+    int unsigned powered_off;
+    int unsigned failed_memories;
+    int unsigned unrepairable_memories;
+    int unsigned repaired_memories;
+
+    function new(input int unsigned slot, input int unsigned id,
+                 input enf_dv_pkg::enf_mem_context memories_shared);
+      this.slot = slot;
+      this.id = id;
+      this.memories_shared = memories_shared;
+      sessions = 0;
+      completed = 0;
+      disabled = 0;
+      powered_off = 0;
+      failed_memories = 0;
+      unrepairable_memories = 0;
+      repaired_memories = 0;
+      checked_cycles = 0;
+      checked_operations = 0;
+      checked_fields = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      unrepairable = '0;
+      unrepairable_unsure = '0;
+      reset_partition();
+    endfunction
+
+    function void reset_partition();
+      foreach (store[m]) store[m] = '0;
+      tested = '0;
+      failed = '0;
+      mbist_fail = 1'b0;
+      log_entries.delete();
+      log_overflow = 0;
+      lanes_requested = 0;
+      lanes_granted = 0;
+      lanes_unsure = 1'b0;
+      open = 1'b0;
+      cut = 1'b0;
+      trailer = -1000;
+      grant_cycle = Never;
+      stop_cycle = Never;
+      last_done = Never;
+      end_cycle = -1000;
+      quiet_from = -1000;
+      runs.delete();
+      content_lost();
+    endfunction
+
+    // The testbench clears the memories when the partition or the core is reset, because the
+    // operations of a session cut short by a power-off are given only to the cycle.
+    bit content_cleared;
+
+    function void content_lost();
+      content_cleared = 1'b1;
+      for (int unsigned m = 0; m < MemPerNode; m++) begin
+        enf_dv_pkg::enf_sram_array array = memories_shared.array(slot, m);
+        foreach (array.lines[i]) array.lines[i] = '0;
+      end
+    endfunction
+
+    function bit present(input int unsigned memory);
+      return memories_shared.array(slot, memory).valid;
+    endfunction
+
+    function logic [MemPerNode-1:0] tested_set(input logic [WordWidth-1:0] select);
+      logic [MemPerNode-1:0] list = '0;
+      for (int unsigned m = 0; m < MemPerNode; m++) list[m] = select[m] && present(m);
+      return list;
+    endfunction
+
+    // operations of one memory in March order
+    function void build_ops(input memory_run run);
+      enf_dv_pkg::enf_sram_array array = memories_shared.array(slot, run.memory);
+      enf_dv_pkg::enf_march_element_t march[$];
+      logic [MemDataWidth-1:0] mask;
+      bit fast_row = !setup[8];
+      enf_dv_pkg::march_elements(setup, elements, march);
+      mask = array.width >= MemDataWidth ? '1 : (MemDataWidth'(1) << array.width) - 1;
+      run.ops.delete();
+      for (int unsigned background = 0; background < BackgroundCount; background++) begin
+        if (!setup[4+background]) continue;
+        foreach (march[e]) begin
+          for (int unsigned position = 0; position < array.words; position++) begin
+            int unsigned address;
+            logic [MemDataWidth-1:0] pattern;
+            address = memories_shared.address_at(
+                array, march[e].direction == DIR_DOWN ? array.words - 1 - position : position,
+                fast_row);
+            pattern = memories_shared.background_word(array, address, background);
+            foreach (march[e].ops[o]) begin
+              memory_op_t op;
+              op.write = march[e].ops[o] == MARCH_W0 || march[e].ops[o] == MARCH_W1;
+              op.address = address;
+              op.data = march[e].ops[o] == MARCH_W1 || march[e].ops[o] == MARCH_R1 ?
+                  ~pattern & mask : pattern;
+              op.element = e;
+              op.background = background;
+              run.ops.push_back(op);
+            end
+          end
+        end
+      end
+    endfunction
+
+    // accepted MBIST packet whose trailer is delivered in cycle a, with memories to test
+    function void accept(input longint a, input logic [WordWidth-1:0] words[10]);
+      logic [MemPerNode-1:0] list = tested_set(words[0]);
+      open = 1'b1;
+      trailer = a;
+      grant_cycle = Never;
+      stop_cycle = Never;
+      last_done = Never;
+      end_cycle = Never;
+      setup = words[1];
+      foreach (elements[i]) elements[i] = words[2+i];
+      runs.delete();
+      for (int unsigned m = 0; m < MemPerNode; m++) begin
+        memory_run run;
+        if (!list[m]) continue;
+        run = new();
+        run.memory = m;
+        run.ran = 1'b0;
+        build_ops(run);
+        runs.push_back(run);
+      end
+      requested = setup[2:0] < runs.size() ? setup[2:0] : runs.size();
+      lanes_requested = 0;
+      lanes_granted = 0;
+      lanes_unsure = 1'b0;
+      sessions++;
+    endfunction
+
+    // lane plan from the first cycle with the grant
+    function void take_grant(input longint g, input int unsigned lanes);
+      longint free_at[LaneCount];
+      grant_cycle = g;
+      lanes_granted = lanes;
+      foreach (free_at[l]) free_at[l] = g + 2;
+      last_done = 0;
+      foreach (runs[i]) begin
+        int unsigned best = 0;
+        for (int unsigned l = 1; l < lanes; l++) if (free_at[l] < free_at[best]) best = l;
+        runs[i].start = free_at[best];
+        runs[i].done = runs[i].start + 8 + runs[i].ops.size();
+        free_at[best] = runs[i].done + 1;
+        if (runs[i].done > last_done) last_done = runs[i].done;
+      end
+      if (stop_cycle == Never) end_cycle = last_done + (mem_enable_bira() ? 7 : 4);
+      else lanes_unsure = 1'b1;
+    endfunction
+
+    static function bit mem_enable_bira();
+      return enf_dv_pkg::mem_enable_bira;
+    endfunction
+
+    function bit testing(input longint c);
+      return open && !cut && c > trailer && (last_done == Never || c <= last_done) &&
+          stop_cycle == Never;
+    endfunction
+
+    // the engine first sees a disable in cycle t
+    function void stop(input longint t);
+      longint x = -1;
+      stop_cycle = t;
+      if (grant_cycle != Never && grant_cycle > t) begin
+        grant_cycle = Never;
+        lanes_granted = 0;
+        lanes_unsure = 1'b1;
+      end
+      if (grant_cycle != Never) begin
+        foreach (runs[i]) if (runs[i].done <= t && runs[i].done > x) x = runs[i].done;
+      end
+      if (t < trailer + 2 || grant_cycle == Never || grant_cycle + 2 > t) lanes_unsure = 1'b1;
+      end_cycle = x >= 0 && x + 7 > t + 3 ? x + 7 : t + 3;
+      disabled++;
+    endfunction
+
+    function longint cutoff();
+      return stop_cycle == Never ? Never : stop_cycle;
+    endfunction
+
+    // a memory's operations up to a cycle, on the model's copy of the memory, with the records
+    // that the collar sends by then
+    function void run_memory(input memory_run run, input longint limit,
+                             output bit complete);
+      enf_dv_pkg::enf_sram_array array = memories_shared.array(slot, run.memory);
+      enf_repair_reg_t repair = repair_of(run.memory);
+      logic [MemDataWidth-1:0] mask;
+      run.test = new();
+      run.test.memory = run.memory;
+      run.test.length = run.ops.size();
+      mask = array.width >= MemDataWidth ? '1 : (MemDataWidth'(1) << array.width) - 1;
+      complete = run.done <= limit;
+      foreach (run.ops[k]) begin
+        if (run.start + 3 + k > limit) break;
+        if (run.ops[k].write) begin
+          array.write(run.ops[k].address, run.ops[k].data, repair);
+        end else begin
+          logic [MemDataWidth-1:0] diff;
+          diff = (array.read(run.ops[k].address, repair) ^ run.ops[k].data) & mask;
+          if (diff != '0 && run.start + 8 + k <= limit) begin
+            run.test.records.push_back(memories_shared.record(array, run.memory, run.ops[k].address, diff,
+                                                      run.ops[k].element,
+                                                      run.ops[k].background));
+            run.test.record_ops.push_back(k);
+          end
+        end
+      end
+      run.ran = 1'b1;
+      if (complete) memories_shared.analyze(int'(id), run.test, repair, store[run.memory].slots);
+    endfunction
+
+    // set by the node model, so that a test runs with the repair in force
+    enf_repair_reg_t repairs[MemPerNode];
+
+    function enf_repair_reg_t repair_of(input int unsigned memory);
+      return repairs[memory];
+    endfunction
+
+    // results once the session has ended; records of one cycle enter the log in lane order
+    function void finish();
+      longint limit = cutoff();
+      bit complete[$];
+      int next[$];
+      if (grant_cycle != Never) begin
+        foreach (runs[i]) begin
+          bit whole;
+          run_memory(runs[i], limit, whole);
+          complete.push_back(whole);
+          next.push_back(0);
+        end
+        forever begin
+          int chosen = -1;
+          longint chosen_cycle = 0;
+          int unsigned chosen_lane = 0;
+          foreach (runs[i]) begin
+            longint cycle;
+            if (next[i] >= runs[i].test.records.size()) continue;
+            cycle = runs[i].start + 8 + runs[i].test.record_ops[next[i]];
+            if (chosen < 0 || cycle < chosen_cycle ||
+                (cycle == chosen_cycle && lane_of(i) < chosen_lane)) begin
+              chosen = i;
+              chosen_cycle = cycle;
+              chosen_lane = lane_of(i);
+            end
+          end
+          if (chosen < 0) break;
+          if (log_entries.size() < MemLogDepth) begin
+            log_entries.push_back(runs[chosen].test.records[next[chosen]]);
+          end else if (log_overflow < 255) begin
+            log_overflow++;
+          end
+          next[chosen]++;
+        end
+        foreach (runs[i]) begin
+          int unsigned m = runs[i].memory;
+          if (!complete[i]) continue;
+          tested[m] = 1'b1;
+          if (runs[i].test.records.size() != 0) begin
+            failed[m] = 1'b1;
+            mbist_fail = 1'b1;
+            failed_memories++;
+          end
+          if (!mem_enable_bira()) continue;
+          if (!runs[i].test.result.repairable) begin
+            unrepairable[m] = 1'b1;
+            store[m].repairable = 1'b0;
+            unrepairable_memories++;
+          end else begin
+            store[m].slots = enf_dv_pkg::enf_mem_node::add_slots(store[m].slots,
+                                                                 runs[i].test.result.slots);
+            store[m].repairable = runs[i].test.records.size() != 0;
+            if (runs[i].test.records.size() != 0) repaired_memories++;
+          end
+        end
+      end
+      if (stop_cycle == Never) completed++;
+      open = 1'b0;
+      quiet_from = end_cycle;
+    endfunction
+
+    // lane of a run in the plan, from its start and the runs before it
+    function int unsigned lane_of(input int i);
+      longint free_at[LaneCount];
+      foreach (free_at[l]) free_at[l] = grant_cycle + 2;
+      for (int j = 0; j <= i; j++) begin
+        int unsigned best = 0;
+        for (int unsigned l = 1; l < lanes_granted; l++) if (free_at[l] < free_at[best]) best = l;
+        if (j == i) return best;
+        free_at[best] = runs[j].done + 1;
+      end
+      return 0;
+    endfunction
+
+    // A power-off whose first sampling edge is e puts the partition in reset from cycle e+1.
+    // Results delivered by cycle e have set their unrepairable flags in the always-on part.
+    function void power_cut(input longint e);
+      if (!open || cut) return;
+      if (grant_cycle != Never) begin
+        foreach (runs[i]) begin
+          bit whole;
+          if (runs[i].done > e) continue;
+          run_memory(runs[i], e, whole);
+          if (!mem_enable_bira() || runs[i].test.result.repairable) continue;
+          if (runs[i].done + 5 < e - 1) unrepairable[runs[i].memory] = 1'b1;
+          else if (runs[i].done + 5 <= e + 1) unrepairable_unsure[runs[i].memory] = 1'b1;
+        end
+      end
+      powered_off++;
+      cut = 1'b1;
+    endfunction
+
+    // expected request and operations of cycle c, and the grant that the node holds in it
+    function void check_cycle(input longint c, input logic [2:0] grant, input logic [2:0] request,
+                              input enf_mem_req_t requests[MemPerNode], input bit in_reset);
+      int unsigned expected_request = 0;
+      longint request_end;
+      checked_cycles++;
+      if (open && !cut && !in_reset) begin
+        request_end = stop_cycle != Never ? stop_cycle + 1 : last_done != Never ? last_done + 2 :
+            Never;
+        if (c >= trailer + 2 && c < request_end) begin
+          expected_request = requested;
+          lanes_requested  = requested;
+        end
+        if (grant_cycle == Never && grant != '0 && c >= trailer + 3 && c <= stop_cycle &&
+            c < request_end) begin
+          take_grant(c, grant);
+        end
+      end
+      if (request !== 3'(expected_request)) begin
+        fail($sformatf("cycle %0d node %0d: request %0d, expected %0d", c, id, request,
+                       expected_request));
+      end
+
+      for (int unsigned m = 0; m < MemPerNode; m++) begin
+        memory_op_t op;
+        bit active = 1'b0;
+        if (open && !cut && !in_reset && grant_cycle != Never && c <= stop_cycle) begin
+          foreach (runs[i]) begin
+            if (runs[i].memory != m) continue;
+            if (c >= runs[i].start + 3 && c < runs[i].start + 3 + runs[i].ops.size()) begin
+              active = 1'b1;
+              op = runs[i].ops[c-runs[i].start-3];
+            end
+          end
+        end
+        if (!active) begin
+          if (requests[m].rd_en !== 1'b0 || requests[m].wr_en !== 1'b0) begin
+            fail($sformatf("cycle %0d node %0d memory %0d: operation where none is expected", c,
+                           id, m));
+          end
+          continue;
+        end
+        checked_operations++;
+        if (op.write) begin
+          if (requests[m].wr_en !== 1'b1 || requests[m].rd_en !== 1'b0 ||
+              requests[m].wr_addr !== MemAddrWidth'(op.address) ||
+              requests[m].wr_data !== op.data) begin
+            fail($sformatf("cycle %0d node %0d memory %0d: %p, expected write %0d data %h", c, id,
+                           m, requests[m], op.address, op.data));
+          end
+        end else if (requests[m].rd_en !== 1'b1 || requests[m].wr_en !== 1'b0 ||
+                     requests[m].rd_addr !== MemAddrWidth'(op.address)) begin
+          fail($sformatf("cycle %0d node %0d memory %0d: %p, expected read %0d", c, id, m,
+                         requests[m], op.address));
+        end
+      end
+    endfunction
+
+    // the session has ended by this cycle; results are applied once
+    function bit ended(input longint c);
+      return open && !cut && end_cycle != Never && c >= end_cycle;
+    endfunction
+
+    // status and page fields of the session are compared only away from their changes
+    function bit settled(input longint now);
+      if (open || now <= quiet_from + 4) return 1'b0;
+      checked_fields++;
+      return 1'b1;
+    endfunction
+
+    function logic [WordWidth-1:0] pending_mask();
+      logic [WordWidth-1:0] mask = '0;
+      foreach (store[m]) begin
+        mask[m] = store[m].slots.row0_enable | store[m].slots.row1_enable |
+            store[m].slots.column0_enable | store[m].slots.column1_enable;
+      end
+      return mask;
+    endfunction
+
+    function logic [WordWidth-1:0] repairable_mask();
+      logic [WordWidth-1:0] mask = '0;
+      foreach (store[m]) mask[m] = store[m].repairable;
+      return mask;
+    endfunction
+
+    function logic [WordWidth-1:0] store_word(input int unsigned memory, input bit columns);
+      logic [WordWidth-1:0] word = '0;
+      enf_repair_reg_t slots = store[memory].slots;
+      if (columns) begin
+        word[7:0] = slots.column0;
+        word[9] = slots.column0_enable;
+        word[23:16] = slots.column1;
+        word[25] = slots.column1_enable;
+        word[31] = unrepairable[memory];
+      end else begin
+        word[8:0] = slots.row0;
+        word[9] = slots.row0_enable;
+        word[24:16] = slots.row1;
+        word[25] = slots.row1_enable;
+        word[31] = store[memory].repairable;
+      end
+      return word;
+    endfunction
+
+    function logic [WordWidth-1:0] log_word(input int unsigned entry, input bit second);
+      logic [WordWidth-1:0] word = '0;
+      enf_mem_log_entry_t record;
+      if (entry >= log_entries.size()) return word;
+      record = log_entries[entry];
+      if (second) begin
+        word[7:0] = record.column0;
+        word[15:8] = record.column1_valid ? record.column1 : '0;
+        word[27:16] = 12'(record.address);
+      end else begin
+        word[8:0] = record.row;
+        word[13:9] = record.memory;
+        word[14] = record.column0_valid;
+        word[15] = record.column1_valid;
+        word[16] = record.multi;
+        word[19:17] = 3'(record.element);
+        word[21:20] = record.background;
+        word[31] = 1'b1;
+      end
+      return word;
+    endfunction
+
+    // node register STORE_REMOVE
+    function void store_remove(input int unsigned memory, input logic [3:0] mask);
+      if (mask[0]) {store[memory].slots.row0_enable, store[memory].slots.row0} = '0;
+      if (mask[1]) {store[memory].slots.row1_enable, store[memory].slots.row1} = '0;
+      if (mask[2]) {store[memory].slots.column0_enable, store[memory].slots.column0} = '0;
+      if (mask[3]) {store[memory].slots.column1_enable, store[memory].slots.column1} = '0;
+    endfunction
+
+  endclass
+
   // reference node: router, partition and always-on part, stepped once per rising edge
   class node_model;
     int unsigned id;
@@ -267,6 +778,9 @@ package node_model_pkg;
     // set for a node whose memory tests the testbench checks itself
     bit mbist_unmodeled;
 
+    // sessions with memories, on nodes that have them
+    memory_session memories;
+
     bit trace;
 
     function void note(input string text);
@@ -277,6 +791,7 @@ package node_model_pkg;
       id = node_id;
       chains = new(chain_length);
       mbist_unmodeled = 1'b0;
+      memories = null;
       next_tag = 1;
       reset();
     endfunction
@@ -308,6 +823,7 @@ package node_model_pkg;
       end
       repair_change_edge = 0;
       repair_check_edge  = 0;
+      if (memories != null) memories.reset();
       reset_partition();
     endfunction
 
@@ -373,6 +889,7 @@ package node_model_pkg;
       session_edge = -1000;
       stop_edge = -1000;
       chains.forget();
+      if (memories != null) memories.reset_partition();
     endfunction
 
     // interrupt events, each bit settles some cycles after the model sets it
@@ -433,6 +950,7 @@ package node_model_pkg;
     // progress when the next word is delivered, so a header latched at edge t+1 is ignored
     // a session that a disable stops in its counting cycle holds for two more cycles
     function bit in_session(input longint now);
+      if (memories != null && memories.open) return now > memories.trailer + 1;
       if (stop_edge == session_edge + 1) return now > session_edge && now <= session_edge + 3;
       return now == session_edge + 1;
     endfunction
@@ -512,6 +1030,7 @@ package node_model_pkg;
         free.mbist_done = 1'b1;
       end
       if (now < repair_change_edge + IrqSettle) free.repair_pending = 1'b1;
+      if (memories != null) memory_status(now, status, free);
       if (now == cfg_stage_edge) begin
         free.config_valid = 1'b1;
         free.config_error = 1'b1;
@@ -547,7 +1066,66 @@ package node_model_pkg;
           slot_address[memory][first+1];
       word[25] = slot_enable[memory][first+1];
       word[26] = slot_fused[memory][first+1];
+      if (columns && memories != null) word[31] = memories.unrepairable[memory];
       return word;
+    endfunction
+
+    // an unrepairable flag is compared once no session can set it and its value is known
+    function bit flag_settled(input int unsigned memory, input longint now);
+      return memories.settled(now) && !memories.unrepairable_unsure[memory];
+    endfunction
+
+    // session fields of the status word, exact inside a session and away from its ends
+    function void memory_status(input longint now, inout enf_node_status_t status,
+                                inout enf_node_status_t free);
+      status.mbist_busy = memories.open;
+      status.mbist_fail = memories.mbist_fail;
+      status.unrepairable = memories.unrepairable != '0;
+      if (memories.pending_mask() != '0) status.repair_pending = 1'b1;
+      if (memories.log_overflow != 0) status.fail_log_overflow = 1'b1;
+      if (memories.unrepairable_unsure != '0) free.unrepairable = 1'b1;
+      if (memories.open && now > memories.trailer + 4 &&
+          (memories.end_cycle == Never || now + 3 < memories.end_cycle)) begin
+        free.mbist_fail = 1'b1;
+        free.unrepairable = 1'b1;
+        free.fail_log_overflow = 1'b1;
+        if (memories.pending_mask() == '0) free.repair_pending = 1'b1;
+      end else if (!memories.settled(now)) begin
+        free.mbist_busy = 1'b1;
+        free.mbist_done = 1'b1;
+        free.mbist_fail = 1'b1;
+        free.unrepairable = 1'b1;
+        free.fail_log_overflow = 1'b1;
+        free.repair_pending = 1'b1;
+      end
+    endfunction
+
+    // one cycle of a node with memories, checked at the end of the cycle against the grant that
+    // the scheduler drives in it
+    function void memory_cycle(input longint c, input logic [2:0] grant, input logic [2:0] request,
+                               input enf_mem_req_t requests[MemPerNode]);
+      bit done_before;
+      bit fail_before;
+      logic [MemPerNode-1:0] flags_before;
+      memories.check_cycle(c, grant, request, requests, 1'b0);
+      if (!memories.ended(c)) return;
+      fail_before = memories.mbist_fail;
+      flags_before = memories.unrepairable;
+      done_before = mbist_done;
+      memories.finish();
+      note($sformatf("session ends in cycle %0d", c));
+      mbist_done = 1'b1;
+      command_edge = c;
+      if (!done_before) irq_event(0, c, IrqSettle);
+      session_irq(1, memories.mbist_fail && !fail_before, c);
+      session_irq(2, (memories.unrepairable & ~flags_before) != '0, c);
+    endfunction
+
+    // Bits 1 and 2 are left open through a session. A clear while they were open leaves them
+    // unknown, because the order of the clear and the event is not followed.
+    function void session_irq(input int unsigned bit_index, input bit rose, input longint now);
+      if (rose && irq_known[bit_index]) irq_status[bit_index] = 1'b1;
+      irq_settle[bit_index] = now + IrqSettle;
     endfunction
 
     function logic [WordWidth-1:0] unfused_mask();
@@ -636,16 +1214,66 @@ package node_model_pkg;
               word[12:9] = last_error;
               word[23:16] = 8'(error_count);
               if (now < command_edge + CommandWindow) care = '0;
+              if (memories != null) begin
+                word[2:0] = 3'(memories.lanes_requested);
+                word[5:3] = 3'(memories.lanes_granted);
+                word[6] = memories.open;
+                word[8] = memories.mbist_fail;
+                if (memories.lanes_unsure) care[5:0] = '0;
+                if (!memories.settled(now)) care[8:0] = '0;
+              end
             end
             2: word = mbist_select;
+            3: if (memories != null) word = memories.tested;
+            4: if (memories != null) word = memories.failed;
+            5: begin
+              if (memories != null) begin
+                word[4:0]  = 5'(memories.log_entries.size());
+                word[15:8] = 8'(memories.log_overflow);
+              end
+            end
             6: word = mbist_setup;
             default: ;
           endcase
+          if (memories != null && word_number >= 3 && word_number <= 5 && !memories.settled(now))
+            care = '0;
           if (mbist_unmodeled) care = '0;
         end
-        7: if (word_number == 4) word = unfused_mask();
+        5, 6: begin
+          if (memories != null) begin
+            word = memories.log_word((page_number - 5) * 8 + (word_number - 1) / 2,
+                                     word_number % 2 == 0);
+            if (!memories.settled(now)) care = '0;
+          end
+        end
+        7: begin
+          if (word_number == 4) word = unfused_mask();
+          if (memories != null) begin
+            case (word_number)
+              1: word = memories.repairable_mask();
+              2: begin
+                word = memories.unrepairable;
+                care = ~memories.unrepairable_unsure;
+              end
+              3: word = memories.pending_mask();
+              default: ;
+            endcase
+            if (word_number <= 3 && !memories.settled(now)) care = '0;
+          end
+        end
         8, 9, 10, 11: begin
           word = repair_word(8 * (page_number - 8) + (word_number - 1) / 2, word_number % 2 == 0);
+          if (memories != null && word_number % 2 == 0 && !flag_settled(
+                  8 * (page_number - 8) + (word_number - 1) / 2, now))
+            care[31] = 1'b0;
+        end
+        12, 13, 14, 15: begin
+          if (memories != null) begin
+            entry = 8 * (page_number - 12) + (word_number - 1) / 2;
+            word  = memories.store_word(entry, word_number % 2 == 0);
+            if (!memories.settled(now)) care = '0;
+            if (word_number % 2 == 0 && !flag_settled(entry, now)) care[31] = 1'b0;
+          end
         end
         default: ;
       endcase
@@ -1089,6 +1717,7 @@ package node_model_pkg;
       int unsigned code;
       code = 0;
       if (active || now <= capture_end) code = 1;
+      else if (in_session(now)) code = 2;
       else if (!mbist_legal(command_words)) code = 3;
       else if (now == action_edge + 1) code = 4;
       if (code != 0) begin
@@ -1098,11 +1727,34 @@ package node_model_pkg;
       end
       mbist_select = command_words[0];
       mbist_setup  = command_words[1];
-      mbist_done   = 1'b1;
-      irq_event(0, now, IrqSettle);
       command_edge = now;
       session_edge = now;
       mbist_accepts++;
+
+      // with memories to test, the session runs on the lanes that the scheduler grants
+      if (memories != null && memories.tested_set(command_words[0]) != '0) begin
+        note($sformatf("session with memories %h at %0d", memories.tested_set(command_words[0]),
+                       now));
+        mbist_done = 1'b0;
+        foreach (memories.repairs[m]) memories.repairs[m] = repair_reg(m);
+        memories.accept(now - 1, command_words);
+        irq_settle[1] = Never;
+        irq_settle[2] = Never;
+        if (!enable_history[0]) begin
+          note($sformatf("session stopped in its counting cycle at %0d", now));
+          memories.stop(now);
+          stop_edge = now + 1;
+          mbist_stops++;
+        end
+        return;
+      end
+      if (memories != null) begin
+        memories.lanes_requested = 0;
+        memories.lanes_granted = 0;
+        memories.lanes_unsure = 1'b0;
+      end
+      mbist_done = 1'b1;
+      irq_event(0, now, IrqSettle);
 
       // the engine counts the selected memories in the cycle after the trailer, where it can
       // already see a disable that the router did not see for the trailer
@@ -1117,7 +1769,8 @@ package node_model_pkg;
       int unsigned code;
       note($sformatf("action %h at %0d", data, now));
       code = 0;
-      if (now == action_edge + 1) code = 4;
+      if (in_session(now)) code = 2;
+      else if (now == action_edge + 1) code = 4;
       else if (data[31:4] != '0 || data[3:0] > 4'd3) code = 6;
       if (code != 0) begin
         record_error(code, now);
@@ -1130,11 +1783,42 @@ package node_model_pkg;
       actions_accepted++;
     endfunction
 
+    // REPAIR action 1, for every memory without an unrepairable flag
+    function void soft_repair(input longint now);
+      foreach (memories.store[m]) begin
+        enf_repair_reg_t slots = memories.store[m].slots;
+        if (memories.unrepairable[m]) continue;
+        if (slots.row0_enable) set_slot(m, 0, slots.row0);
+        if (slots.row1_enable) set_slot(m, 1, slots.row1);
+        if (slots.column0_enable) set_slot(m, 2, {1'b0, slots.column0});
+        if (slots.column1_enable) set_slot(m, 3, {1'b0, slots.column1});
+        memories.store[m].slots = '0;
+      end
+      repair_change_edge = now;
+      repair_check_edge  = now;
+    endfunction
+
+    function void set_slot(input int unsigned memory, input int unsigned slot,
+                           input logic [RowWidth-1:0] address);
+      slot_address[memory][slot] = address;
+      slot_enable[memory][slot]  = 1'b1;
+      slot_fused[memory][slot]   = 1'b0;
+    endfunction
+
     // a request latched at edge t runs its action in cycle t, so the effect shows from edge t+1
     function void run_action(input longint now);
       if (trace) note($sformatf("action %0d runs, effect from %0d", action_code, now));
+      if (memories != null) memories.quiet_from = now;
       case (action_code)
+        4'd1: begin
+          if (memories != null && memories.pending_mask() != '0) soft_repair(now);
+        end
         4'd2: begin
+          if (memories != null) begin
+            foreach (memories.store[m]) memories.store[m] = '0;
+            memories.unrepairable = '0;
+            memories.unrepairable_unsure = '0;
+          end
           foreach (slot_enable[m, s]) begin
             if (slot_enable[m][s] && !slot_fused[m][s]) begin
               slot_enable[m][s]  = 1'b0;
@@ -1160,6 +1844,13 @@ package node_model_pkg;
           stream_error = 1'b0;
           capture_overrun = 1'b0;
           mbist_done = 1'b0;
+          if (memories != null) begin
+            memories.log_entries.delete();
+            memories.log_overflow = 0;
+            memories.tested = '0;
+            memories.failed = '0;
+            memories.mbist_fail = 1'b0;
+          end
         end
         default: ;
       endcase
@@ -1170,6 +1861,19 @@ package node_model_pkg;
     function void begin_edge(input bit power_in, input bit enable_in, input longint now);
       if (now == stop_edge && !partition_off) record_error(7, now);
       sample(power_in, enable_in, now);
+      if (memories == null) return;
+
+      // a power-off sampled at edge e holds the partition in reset from cycle e+1
+      if (memories.open && !memories.cut && !power_history[1]) begin
+        note($sformatf("session lost to a power-off at %0d", now));
+        memories.power_cut(now - 1);
+      end
+      if (memories.testing(now) && !enable_history[0]) begin
+        note($sformatf("session stopped by a disable at %0d", now));
+        memories.stop(now);
+        stop_edge = now + 1;
+        mbist_stops++;
+      end
     endfunction
 
     // the router step, then the action that the last edge requested
@@ -1394,6 +2098,12 @@ package node_model_pkg;
           end
         end
         3: word[NodeIrqBits-1:0] = irq_enable;
+        4: begin
+          if (memories != null) begin
+            word = memories.unrepairable;
+            care = memories.settled(now) ? ~memories.unrepairable_unsure : '0;
+          end
+        end
         8, 9, 10: word = cfg_stage[register-8];
         default: begin
           if (register >= 16 && register <= 31) begin
@@ -1401,6 +2111,8 @@ package node_model_pkg;
             if (power_unsure(now) || now < enable_change_edge + PowerWindow) care = '0;
           end else if (register >= 64) begin
             word = repair_word((register - 64) / 2, register % 2 == 1);
+            if (memories != null && register % 2 == 1 && !flag_settled((register - 64) / 2, now))
+              care[31] = 1'b0;
           end
         end
       endcase
@@ -1441,6 +2153,12 @@ package node_model_pkg;
         12: begin
           if (power_history[1]) action_request(data, now);
           else note($sformatf("action write lost to a power-off at %0d", now));
+        end
+        13: begin
+          if (memories != null && power_history[1]) begin
+            memories.store_remove(data[4:0], data[11:8]);
+            memories.quiet_from = now;
+          end
         end
         default: ;
       endcase

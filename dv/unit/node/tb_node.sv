@@ -16,6 +16,7 @@ module tb_node;
   localparam int unsigned FirstAccessEdge = 2;
   localparam int unsigned SchedCap = 4;
   localparam int unsigned MemorySlot = 1;
+  localparam int unsigned RandomMemorySlots[2] = '{1, 3};
 
   typedef enum int {
     EVENT_POWER,
@@ -147,6 +148,9 @@ module tb_node;
   int unsigned ctrl_partition_taken;
   int unsigned irq_checks;
   int unsigned repair_checks;
+  enf_dv_pkg::enf_mem_context memory_context;
+  longint last_mbist_edge;
+  int unsigned held_repair_accesses;
 
   // testbench chains behind scan_si and scan_so
   logic [31:0] env_chain[NodeTotal][ChainCount];
@@ -255,6 +259,18 @@ module tb_node;
     clk = 1'b0;
     forever #(HalfPeriod) clk = ~clk;
   end
+
+  // the SRAM models lose their content with the model's copy, on a partition or core reset
+  function automatic void memory_content();
+    foreach (models[slot]) begin
+      if (models[slot].memories == null || !models[slot].memories.content_cleared) continue;
+      for (int unsigned memory = 0; memory < MemPerNode; memory++) begin
+        if (u_sram.array[slot][memory] == null) continue;
+        foreach (u_sram.array[slot][memory].lines[i]) u_sram.array[slot][memory].lines[i] = '0;
+      end
+      models[slot].memories.content_cleared = 1'b0;
+    end
+  endfunction
 
   // the bench is a class, because verilator inlines every task of a module into its caller
   class node_bench;
@@ -483,6 +499,7 @@ module tb_node;
       if (word.valid && word.kind == KIND_TRAILER && opcode == OP_STREAM) begin
         last_stream_edge = edge_count + 1;
       end
+      if (word.valid && opcode == OP_MBIST) last_mbist_edge = edge_count + 1;
       ring_word[0] = word;
 
       access = '0;
@@ -671,6 +688,12 @@ module tb_node;
               op != CTRL_RING_MERGE && ((register == 12 && data == 3) || register == 11)
           )) begin
         op = CTRL_RING_READ;
+      end
+      if ((op == CTRL_RING_MERGE || op != CTRL_RING_READ && (register == 5 || register == 13)) &&
+          (op == CTRL_RING_BCAST || node == NodeIds[RandomMemorySlots[0]] ||
+           node == NodeIds[RandomMemorySlots[1]]) && memory_session_near()) begin
+        op = CTRL_RING_READ;
+        held_repair_accesses++;
       end
       ctrl_queue.push_back(make_access(op, node, register, data));
       if (effect && op != CTRL_RING_READ) last_effect_edge = edge_count;
@@ -969,9 +992,11 @@ module tb_node;
           ctrl_unanswered++;
         end
 
-        // units without memories or grants stay idle
-        if (!models[slot].mbist_unmodeled && (node_sched_request[slot] !== '0 ||
-                                               mem_req[slot] !== '0)) begin
+        // sessions of nodes with memories, cycle by cycle
+        if (models[slot].memories != null) begin
+          if (rst_n) memory_cycle(slot);
+        end else if (!models[slot].mbist_unmodeled && (node_sched_request[slot] !== '0 ||
+                                                        mem_req[slot] !== '0)) begin
           fail($sformatf("edge %0d node %0d memory test outputs not idle", edge_count, NodeIds[slot]
                ));
         end
@@ -1022,6 +1047,21 @@ module tb_node;
       end
     endfunction
 
+    function void memory_cycle(input int unsigned slot);
+      enf_mem_req_t requests[MemPerNode];
+      foreach (requests[m]) requests[m] = mem_req[slot][m];
+      models[slot].memory_cycle(edge_count, sched_grant[slot], node_sched_request[slot], requests);
+    endfunction
+
+    // a merge, REPAIR_CLEAR or STORE_REMOVE would change the repair that a session runs under
+    function bit memory_session_near();
+      if (memory_context == null) return 1'b0;
+      foreach (models[slot]) if (models[slot].memories != null && models[slot].memories.open)
+        return 1'b1;
+      foreach (drive_queue[i]) if (drive_queue[i].opcode == OP_MBIST) return 1'b1;
+      return edge_count < last_mbist_edge + 2 * NodeTotal + 8;
+    endfunction
+
     // chain models: the pulse of a cycle with cg_en high rises at the edge that ends it
     function void chain_env();
       for (int unsigned slot = 0; slot < NodeTotal; slot++) begin
@@ -1052,6 +1092,7 @@ module tb_node;
       settle_answers();
       chain_env();
       compare_outputs();
+      memory_content();
       tail.collect(ring_word[NodeTotal], rst_n);
       apply_events();
       drive_next();
@@ -2243,6 +2284,11 @@ module tb_node;
           end else if (node_power_on[slot] && $urandom_range(0, 899) == 0) begin
             schedule(edge_count + 2, EVENT_POWER, slot, 1'b0);
           end
+          // nodes with memories are also stopped in their sessions
+          if (models[slot].memories != null && models[slot].memories.open &&
+              $urandom_range(0, 499) == 0) begin
+            schedule(edge_count + 2, $urandom_range(0, 1) ? EVENT_ENABLE : EVENT_POWER, slot, 1'b0);
+          end
           if (!regs_node_enable[slot] && $urandom_range(0, 39) == 0) begin
             schedule(edge_count + 2, EVENT_ENABLE, slot, 1'b1);
           end else if (regs_node_enable[slot] && $urandom_range(0, 699) == 0) begin
@@ -2264,6 +2310,69 @@ module tb_node;
       short_captures = 1'b0;
     endtask
   endclass
+
+  function automatic void memory_summary();
+    int unsigned sessions = 0;
+    int unsigned completed = 0;
+    int unsigned disabled = 0;
+    int unsigned powered_off = 0;
+    int unsigned failed = 0;
+    int unsigned repaired = 0;
+    int unsigned unrepairable = 0;
+    longint operations = 0;
+    longint fields = 0;
+    foreach (models[slot]) begin
+      if (models[slot].memories == null) continue;
+      sessions += models[slot].memories.sessions;
+      completed += models[slot].memories.completed;
+      disabled += models[slot].memories.disabled;
+      powered_off += models[slot].memories.powered_off;
+      failed += models[slot].memories.failed_memories;
+      repaired += models[slot].memories.repaired_memories;
+      unrepairable += models[slot].memories.unrepairable_memories;
+      operations += models[slot].memories.checked_operations;
+      fields += models[slot].memories.checked_fields;
+    end
+    $display(
+        "memory sessions: %0d ran, %0d completed, %0d stopped by a disable, %0d lost to a power-off",
+        sessions, completed, disabled, powered_off);
+    $display(
+        "memory tests: %0d failed, %0d repairable, %0d unrepairable, %0d operations compared, %0d repair accesses held back",
+        failed, repaired, unrepairable, operations, held_repair_accesses);
+    $display("%0d session fields compared outside a session", fields);
+    $display("BIRA results that the exhaustive allocator could repair: %0d", memory_context.misses);
+    if (sessions == 0 || completed == 0 || disabled == 0 || powered_off == 0 || failed == 0 ||
+        fields < 100) begin
+      fail("memory sessions below their minimum");
+    end
+  endfunction
+
+  // small memories with faults in their cells and spares, so that sessions stay short
+  function automatic void setup_memories(input int unsigned slot);
+    for (int unsigned memory = 0; memory < MemPerNode; memory++) begin
+      enf_mem_desc_t desc;
+      int unsigned rows;
+      int unsigned columns;
+      if ($urandom_range(0, 4) != 0 && memory != 0) continue;
+      desc = '0;
+      desc.present = 1'b1;
+      desc.two_port = 1'($urandom());
+      desc.addr_bits = 4'($urandom_range(1, 3));
+      desc.column_mux_log2 = 2'($urandom_range(0, desc.addr_bits < 2 ? desc.addr_bits : 2));
+      desc.data_width_minus_one = 6'($urandom_range(0, 11));
+      enf_dv_pkg::sram_setup.describe(slot, memory, desc);
+      rows = 1 << (desc.addr_bits - desc.column_mux_log2);
+      columns = (desc.data_width_minus_one + 1) << desc.column_mux_log2;
+      repeat ($urandom_range(0, 4)) begin
+        enf_dv_pkg::sram_setup.add_fault(
+            slot, memory, enf_dv_pkg::enf_sram_fault_e'($urandom_range(0, 3)),
+            $urandom_range(0, 9) == 0 ? rows + $urandom_range(0, SpareRows - 1) :
+                $urandom_range(0, rows - 1),
+            $urandom_range(0, 9) == 0 ? columns + $urandom_range(0, SpareColumns - 1) :
+                $urandom_range(0, columns - 1));
+      end
+    end
+  endfunction
 
   initial begin
     int unsigned packets;
@@ -2310,6 +2419,14 @@ module tb_node;
       end
       models[MemorySlot].mbist_unmodeled = 1'b1;
     end
+    if ($test$plusargs("random_memories")) begin
+      memory_context = new(NodeTotal);
+      foreach (RandomMemorySlots[i]) begin
+        setup_memories(RandomMemorySlots[i]);
+        models[RandomMemorySlots[i]].memories = new(RandomMemorySlots[i],
+                                                    NodeIds[RandomMemorySlots[i]], memory_context);
+      end
+    end
     ring_word[0] = '0;
     ctrl_word[0] = '0;
 
@@ -2323,6 +2440,7 @@ module tb_node;
     cfg_trailer_edge = -100;
     cfg_trailer_offset = 3;
     last_command_edge = -100;
+    last_mbist_edge = -100;
     last_stream_edge = -100;
     last_effect_edge = -100;
     last_partition_broadcast = -100;
@@ -2446,6 +2564,7 @@ module tb_node;
         fail($sformatf("page %0d filled only %0d times", page, page_fills[page]));
     end
     if (unspecified_hits != 0) fail("test stepped into the power-on window");
+    if (memory_context != null) memory_summary();
     errors += enf_tb_pkg::checks_failed;
 
     if (errors == 0) begin
