@@ -166,6 +166,7 @@ package node_model_pkg;
     longint stop_cycle;
     longint last_done;
     longint end_cycle;
+    longint end_seen;
     longint quiet_from;
     int unsigned requested;
     logic [WordWidth-1:0] setup;
@@ -225,6 +226,7 @@ package node_model_pkg;
       stop_cycle = Never;
       last_done = Never;
       end_cycle = -1000;
+      end_seen = -1000;
       quiet_from = -1000;
       runs.delete();
       content_lost();
@@ -460,7 +462,7 @@ package node_model_pkg;
       end
       if (stop_cycle == Never) completed++;
       open = 1'b0;
-      quiet_from = end_cycle;
+      end_seen = end_cycle;
     endfunction
 
     // lane of a run in the plan, from its start and the runs before it
@@ -557,9 +559,10 @@ package node_model_pkg;
       return open && !cut && end_cycle != Never && c >= end_cycle;
     endfunction
 
-    // status and page fields of the session are compared only away from their changes
+    // Session fields are compared from the word that the node latches at the edge after the end
+    // of the session, and away from the actions that change them.
     function bit settled(input longint now);
-      if (open || now <= quiet_from + 4) return 1'b0;
+      if (open || now <= end_seen || now <= quiet_from + 4) return 1'b0;
       checked_fields++;
       return 1'b1;
     endfunction
@@ -1084,15 +1087,12 @@ package node_model_pkg;
       if (memories.pending_mask() != '0) status.repair_pending = 1'b1;
       if (memories.log_overflow != 0) status.fail_log_overflow = 1'b1;
       if (memories.unrepairable_unsure != '0) free.unrepairable = 1'b1;
-      if (memories.open && now > memories.trailer + 4 &&
-          (memories.end_cycle == Never || now + 3 < memories.end_cycle)) begin
+      if (memories.open) begin
         free.mbist_fail = 1'b1;
         free.unrepairable = 1'b1;
         free.fail_log_overflow = 1'b1;
         if (memories.pending_mask() == '0) free.repair_pending = 1'b1;
       end else if (!memories.settled(now)) begin
-        free.mbist_busy = 1'b1;
-        free.mbist_done = 1'b1;
         free.mbist_fail = 1'b1;
         free.unrepairable = 1'b1;
         free.fail_log_overflow = 1'b1;
@@ -1104,18 +1104,22 @@ package node_model_pkg;
     // the scheduler drives in it
     function void memory_cycle(input longint c, input logic [2:0] grant, input logic [2:0] request,
                                input enf_mem_req_t requests[MemPerNode]);
+      memories.check_cycle(c, grant, request, requests, 1'b0);
+    endfunction
+
+    // A session ends after the words that the node latches at the edge that starts its last
+    // cycle, which still show it in progress, and before the register accesses of that cycle.
+    function void memory_edge(input longint c);
       bit done_before;
       bit fail_before;
       logic [MemPerNode-1:0] flags_before;
-      memories.check_cycle(c, grant, request, requests, 1'b0);
-      if (!memories.ended(c)) return;
+      if (memories == null || !memories.ended(c)) return;
       fail_before = memories.mbist_fail;
       flags_before = memories.unrepairable;
       done_before = mbist_done;
       memories.finish();
       note($sformatf("session ends in cycle %0d", c));
       mbist_done = 1'b1;
-      command_edge = c;
       if (!done_before) irq_event(0, c, IrqSettle);
       session_irq(1, memories.mbist_fail && !fail_before, c);
       session_irq(2, (memories.unrepairable & ~flags_before) != '0, c);
@@ -1220,7 +1224,10 @@ package node_model_pkg;
                 word[6] = memories.open;
                 word[8] = memories.mbist_fail;
                 if (memories.lanes_unsure) care[5:0] = '0;
-                if (!memories.settled(now)) care[8:0] = '0;
+                if (!memories.settled(now)) begin
+                  care[5:0] = '0;
+                  care[8]   = 1'b0;
+                end
               end
             end
             2: word = mbist_select;

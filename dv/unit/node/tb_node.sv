@@ -931,6 +931,7 @@ module tb_node;
         expected_word[slot] = models[slot].step(in_word, edge_count, care);
         expected_care[slot] = care;
       end
+      foreach (models[slot]) models[slot].memory_edge(edge_count);
       resolve_reads();
       for (int slot = NodeTotal - 1; slot >= 0; slot--) begin
         if (slot == 0) ctrl_step(0, ctrl_word[0], 1'b1, 1'b1);
