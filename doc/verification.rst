@@ -390,19 +390,22 @@ own, with a reference written from the specification.
        operation (read or write, address and write data) in every cycle. It
        finds the last done pulse, the end of the session, a stop by a disable
        and one by a power-off. The March runs on the reference's copy of each
-       memory, with the repair registers applied, and the BIRA of the
-       shared reference model gives each result. The tested, failed and
-       repairable masks, the memory fail log, the result store, the
-       unrepairable flags and the status bits are compared once the session
-       has ended and its fields have settled, and the busy and done bits also
-       inside it. REPAIR actions and ``ACTION`` writes in a session must be
-       refused with code 2. Merges, ``REPAIR_CLEAR`` and ``STORE_REMOVE``
-       are held back from these nodes while a session is near, because they
-       would change the repair that it runs under. A power-off or core reset
-       clears the memories in both the SRAM model and the reference. The run
-       prints the sessions that ran, completed, were stopped by a disable and
-       were lost to a power-off, and fails unless each count, the failed
-       memories and the reads of settled results reach their minimum.
+       memory, with the repair registers applied, and the BIRA of the shared
+       reference model gives each result. The busy and done bits are compared
+       in every status word and register read, except in the four cycles
+       after an accepted packet. The tested, failed and repairable masks, the
+       memory fail log, the result store, the unrepairable flags, the lane
+       counts and the other status bits are compared from the first word
+       after the session has ended, and from four cycles after an action or a
+       ``STORE_REMOVE`` write. Interrupt bits 1 and 2 are left open through a
+       session. REPAIR actions and ``ACTION`` writes in a session must be
+       refused with code 2. Merges, ``REPAIR_CLEAR`` and ``STORE_REMOVE`` are
+       held back from these nodes while a session is near, because they would
+       change the repair that it runs under. A power-off or core reset clears
+       the memories in both the SRAM model and the reference. The run prints
+       the sessions that ran, completed, were stopped by a disable and were
+       lost to a power-off, and fails unless each count, the failed memories
+       and the compared session fields reach their minimum.
      - ``node_random`` and ``node_seed11`` (3,000 packets each),
        ``node_long`` (10,000 packets, with a broadcast write while a
        partition is off), ``node_cases``, ``node_memories``,
