@@ -498,11 +498,11 @@ package node_model_pkg;
 
     // expected request and operations of cycle c, and the grant that the node holds in it
     function void check_cycle(input longint c, input logic [2:0] grant, input logic [2:0] request,
-                              input enf_mem_req_t requests[MemPerNode], input bit in_reset);
+                              input enf_mem_req_t requests[MemPerNode]);
       int unsigned expected_request = 0;
       longint request_end;
       checked_cycles++;
-      if (open && !cut && !in_reset) begin
+      if (open && !cut) begin
         request_end = stop_cycle != Never ? stop_cycle + 1 : last_done != Never ? last_done + 2 :
             Never;
         if (c >= trailer + 2 && c < request_end) begin
@@ -522,7 +522,7 @@ package node_model_pkg;
       for (int unsigned m = 0; m < MemPerNode; m++) begin
         memory_op_t op;
         bit active = 1'b0;
-        if (open && !cut && !in_reset && grant_cycle != Never && c <= stop_cycle) begin
+        if (open && !cut && grant_cycle != Never && c <= stop_cycle) begin
           foreach (runs[i]) begin
             if (runs[i].memory != m) continue;
             if (c >= runs[i].start + 3 && c < runs[i].start + 3 + runs[i].ops.size()) begin
@@ -1078,7 +1078,7 @@ package node_model_pkg;
       return memories.settled(now) && !memories.unrepairable_unsure[memory];
     endfunction
 
-    // session fields of the status word, exact inside a session and away from its ends
+    // session fields of the status word
     function void memory_status(input longint now, inout enf_node_status_t status,
                                 inout enf_node_status_t free);
       status.mbist_busy = memories.open;
@@ -1104,7 +1104,7 @@ package node_model_pkg;
     // the scheduler drives in it
     function void memory_cycle(input longint c, input logic [2:0] grant, input logic [2:0] request,
                                input enf_mem_req_t requests[MemPerNode]);
-      memories.check_cycle(c, grant, request, requests, 1'b0);
+      memories.check_cycle(c, grant, request, requests);
     endfunction
 
     // A session ends after the words that the node latches at the edge that starts its last
