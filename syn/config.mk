@@ -43,19 +43,14 @@ export PLACE_DENSITY = 0.5
 
 # make pnr lays out the head (enf_head) and the node in pieces, each a block of its own under the
 # same clock and port budget. Units of the node are laid out as they are or grouped by the enf_pnr_*
-# wrappers in syn/. Timing-driven and routability-driven placement and the repair after global
-# route are left out to keep every piece inside an hour on four cores. Timing is repaired after the
-# clock tree by syn/pnr_cts_repair.tcl, with a hold margin for the fast corner.
+# wrappers in syn/. Every piece takes the flow's own steps, with timing-driven and
+# routability-driven placement and timing repair after the clock tree and after global route. Hold
+# is repaired with a margin of 20 ps.
 PNR_TOPS = enf_head enf_pnr_% enf_mbist enf_bira
 ifneq ($(filter $(PNR_TOPS),$(SYN_TOP)),)
 export VERILOG_FILES += $(wildcard $(ENF_HOME)/syn/enf_pnr_*.sv)
-export GPL_TIMING_DRIVEN = 0
-export GPL_ROUTABILITY_DRIVEN = 0
-export SKIP_INCREMENTAL_REPAIR = 1
 export HOLD_SLACK_MARGIN = 20
 export POST_FINAL_REPORT_TCL = $(ENF_HOME)/syn/pnr_corners.tcl
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(ENF_HOME)/syn/pnr_cts_repair.tcl
 
 # pieces with many ports for their cells get a larger core, so that the ports find room on the
 # edge tracks of M4 and M5 two tracks apart (about 0.03 um of core side for every port bit)
@@ -64,4 +59,10 @@ PNR_UTILIZATION_enf_pnr_store = 10
 PNR_UTILIZATION_enf_mbist = 25
 PNR_UTILIZATION_enf_bira = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(SYN_TOP)),40)
+
+# the head's router did not converge at 40 % and a density of 0.5, with about 10,000 violations
+# left after its first pass, so its cells are spread over a larger core
+PNR_UTILIZATION_enf_head = 30
+PNR_DENSITY_enf_head = 0.4
+export PLACE_DENSITY = $(or $(PNR_DENSITY_$(SYN_TOP)),0.5)
 endif

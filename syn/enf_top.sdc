@@ -46,10 +46,26 @@ set clk_outputs [enf_clk_ports [all_outputs] $other_patterns]
 # core-clock ports
 set port_delay_max 520
 set port_delay_min 50
-set_input_delay -clock clk -max $port_delay_max $clk_inputs
-set_input_delay -clock clk -min $port_delay_min $clk_inputs
-set_output_delay -clock clk -max $port_delay_max $clk_outputs
-set_output_delay -clock clk -min $port_delay_min $clk_outputs
+
+# the registers that launch and capture these ports outside a layout piece hang on the same
+# balanced clock tree as its own, so the budgets count from the clock at one of its flops. A
+# reference pin follows the propagated clock at every corner, while an ideal clock arrives at
+# zero and would leave the whole insertion delay to hold repair at the fast corner. Before the
+# clock tree the pin sees the ideal clock, so synthesis is timed as before.
+set port_reference {}
+foreach pin [all_registers -rise_clock clk -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set port_reference $pin
+    break
+  }
+}
+if {$port_reference eq {}} {
+  error "no flop of clk to take the port budget from"
+}
+set_input_delay -clock clk -reference_pin $port_reference -max $port_delay_max $clk_inputs
+set_input_delay -clock clk -reference_pin $port_reference -min $port_delay_min $clk_inputs
+set_output_delay -clock clk -reference_pin $port_reference -max $port_delay_max $clk_outputs
+set_output_delay -clock clk -reference_pin $port_reference -min $port_delay_min $clk_outputs
 
 # asynchronous inputs
 set_input_delay -clock clk -max $port_delay_max $async_inputs
