@@ -28,24 +28,33 @@ pattern, segments, capture and return mode.
 The model decides the owner of the data ring from the words that the three
 ports offer, by the fixed priority, the ownership lock and the release time. It
 drops and counts test-port words while another port owns the ring and predicts
-``axis_in_tready`` under the credit rule, with a credit spent for every
-returning AXI4-Stream word that enters the ring and returned by every transfer
-on ``axis_out``. Every transfer that the TAP bridge and the AXI4-Stream port
-make into the ingress is checked against that decision, and the words on
-``axis_out`` are predicted in order. A ``CONTROL`` or ``RELEASE_TIME`` write
-that completes at edge w is taken to be in force for words transferred from
-edge w+1.
+``axis_in_tready`` under the credit rule. A credit is spent for every returning
+AXI4-Stream word that enters the ring, including the trailer that the ingress
+makes when the stall limit closes such a packet, and is returned by every
+transfer on ``axis_out``. The credit of a pulse in cycle e is held from cycle
+e+1. A stall trailer that finds no credit waits for the first cycle that holds
+one, and ``axis_in_tready`` stays low until then. Every transfer that the TAP
+bridge and the AXI4-Stream port make into the ingress is checked against that
+decision, and the words on ``axis_out`` are predicted in order. A ``CONTROL``
+or ``RELEASE_TIME`` write that completes at edge w governs the words
+transferred from edge w+1. The idle cycles already counted stay, so a lower
+release time can end the ownership at once.
 
-A TAP bridge word is placed by the Update-DR edge that pushed it. It may first
-be offered at any ``clk`` edge from three to four periods after that edge, and
-a word that waited behind another by the third edge after the transfer of the
-one before. The model accepts either outcome where the specification leaves it
-free: ``axis_in_tready`` in the grant cycle, a credit returned on ``axis_out``
-in the cycle before the ready decision, and the count of a test-port word that
-a lock to another port refuses while no port owns the ring. The first such
-word splits the model into both outcomes, and later words follow the outcome
-that survives. After a TCK reset the TAP bridge words are taken as they come
-until the next push, because one or two can still reach the ingress.
+A TAP bridge word is placed by the Update-DR edge that pushed it. The first
+``clk`` edge after that edge samples the new write pointer, and the word must
+transfer at the third edge after that one, or at the edge after the transfer
+of the word before it when that is later, whenever the ingress is ready for
+the TAP bridge. Only an Update-DR edge at the same time as a ``clk`` edge may
+be sampled by either of two edges, and the model then accepts both. The model
+accepts either outcome where the specification leaves it free: ``axis_in_tready``
+in the grant cycle, and the count of a test-port word that a lock to another
+port refuses while no port owns the ring, on which the specification is
+silent. The first such word splits the model into both outcomes, and later
+words follow the outcome that survives. After a TCK reset the TAP bridge words
+are taken as they come until the next push, because one or two can still
+reach the ingress. The TAPSTATUS FIFO level is not predicted, because the
+specification lets the status bits from the core domain lag by an unstated
+number of ``tck`` periods.
 
 The memory model (``enf_mem_model.svh``)
 keeps its own copy of every memory with its faults and spare rows and columns,
@@ -93,27 +102,48 @@ cycle from its first access cycle on, so no write can arrive for a cycle that
 it has already passed.
 
 Each candidate world also holds the test scheduler and the interrupt sources.
-An accepted MBIST session with memories raises its request two cycles after
-the cycle in which its trailer is delivered, and the scheduler model grants
-one request a cycle to the first requesting node at or after the round-robin
-pointer, within the cap in force in the cycle before the grant and outside
-repair commands. An open session takes its lane count from its grant. When the
-grant cycle is known, the model builds the session's lane plan from the memory
-sizes and the March program and releases the grant in the cycle after the
-request falls, two cycles after the last done pulse. The grant cycle is known
-while the pointer is known, no earlier grant can have fallen unseen, no repair
-command has held the grants and no session has been stopped since the
-scheduler was last idle. Otherwise the model learns that a session ended only
-when the test has seen it end, and gives the grants that follow a release at
-that point, in ring order from the pointer. A grant whose choice could depend
-on that delay leaves the pointer open until a grant with a single candidate
-sets it again. ``BIST_STATUS`` is compared in full, in the cycle in which the
-APB read or the check stage of the controller frame takes it, while no request
-is outstanding, and with requests outstanding as long as every grant has a
-known cycle or none can have fallen yet (its request cycle plus 13 cycles plus
-the operations of its longest memory), the pointer is known, no repair command
-may hold the grants and no requesting node has been disabled or powered off
-without the model having applied it. Otherwise only the pointer is compared.
+An accepted MBIST session with memories raises its request two cycles after the
+cycle in which its trailer is delivered, and the scheduler model grants one
+request a cycle to the first requesting node at or after the round-robin
+pointer, within the cap and the lanes in use of the cycle before the grant and
+outside repair commands, so the lanes of a grant that is 0 from cycle c serve
+another node from cycle c+1. An open session takes its lane count from its
+grant. When the grant cycle is known, the model builds the session's lane plan
+from the memory sizes and the March program and releases the grant in the cycle
+after the request falls, two cycles after the last done pulse. The grant cycle
+is known while the pointer is known, no earlier grant can have fallen unseen
+and no repair command has held the grants. Otherwise the model learns that a
+session ended only when the test has seen it end, and gives the grants that
+follow a release at that point, in ring order from the pointer. A grant whose
+choice could depend on that delay leaves the pointer open until a grant with a
+single candidate sets it again.
+
+A disable or a power-off stops a session in cycle t, the cycle in which the
+node first samples the disable or the first synchronizer edge of the
+power-off. The model takes t from the stimulus and applies it to the scheduler
+in cycle order, before it decides cycle t+2: the node still requests in cycle
+t, so it can be granted in cycle t+1, its request is 0 from cycle t+1 and a
+grant that it holds is 0 from cycle t+2. A stop that reaches the scheduler
+model after that point fails the test. The session's outcome follows from its
+grant. A disable up to the last done pulse keeps the records and done pulses
+of cycle t and earlier, records command error 7 and leaves on page 4 the lanes
+of a grant that the node held by cycle t, and a later disable stops nothing. A
+power-off keeps only the unrepairable flags of the results that the BIRAs
+delivered by cycle t, five cycles after their done pulses. A session without
+memories that a disable stops in its counting cycle records error 7 and stays
+in progress for two more cycles. The model settles a stop when the next word
+reaches the node, and it fails the test when it cannot yet tell whether the
+node was granted early enough to have a record by cycle t, which needs a word
+within a few cycles of the stop at a node past node 11. Where a repair command
+or an open pointer leaves the grant without a known cycle, the outcome of the
+stop stays open.
+
+``BIST_STATUS`` is compared in full, in the cycle in which the APB read or the
+check stage of the controller frame takes it, while no request is
+outstanding, and with requests outstanding as long as every grant has a known
+cycle or none can have fallen yet (its request cycle plus 13 cycles plus the
+operations of its longest memory), the pointer is known and no repair command
+may hold the grants. Otherwise only the pointer is compared.
 The node interrupt bits are set from the rising edges of the model's flags,
 from the command error count and from ``results_lost``. A bit whose flag the
 model cannot know yet is left open until it rises. The BIST idle event is set when the last grant is released.
@@ -196,11 +226,25 @@ ingress error and return every packet whole once the sink is ready.
 draws a release time, a lock to any port or none, a lock change in mid-traffic
 and its removal, gaps on the test port and the AXI4-Stream port, and a sink
 with random ready and long stalls. The TAP host sends two- and three-word
-packets at 50 MHz and keeps two words of room in the FIFO. A round ends with
-a controller STATUS frame from the test port, which the scoreboard compares
-with the model, and the test ends with a comparison of the whole block and
-node state. It fails when the TAP bridge and the AXI4-Stream port never offer
-a header in the same cycle at a ring that either could take.
+packets at 50 MHz and keeps two words of room in the FIFO. Every round also
+writes ``RELEASE_TIME`` two to five times in mid-traffic. Every other round
+stops one returning AXI4-Stream packet after its first words for the whole
+stall limit and sends the rest from the cycle after the closure, with no gap,
+because the specification does not say whether a port that goes idle while its
+words are discarded keeps the ring. Every fourth round first spends all
+credits but one with the sink held off, so that the stall trailer of the next
+packet has to wait for a credit, and then offers more returning words than
+credits to a held sink. A round ends with a controller STATUS frame from the
+test port, which the scoreboard compares with the model, and the test ends
+with a comparison of the whole block and node state. It fails when the TAP
+bridge and the AXI4-Stream port never offer a header in the same cycle at a
+ring that either could take. It also counts the cases that the timing rules of
+the ports decide and fails when one of these counts is zero: a ``CONTROL`` or
+``RELEASE_TIME`` write whose effect edge, or the edge before it, has a grant
+or a release that the other setting would change, a TAP bridge word taken at
+the exact edge of its push, a stall trailer of a returning AXI4-Stream packet
+that spends a credit, one that waits for a credit, and a returning word whose
+ready decision falls in the cycle of a credit pulse with no credit held.
 
 Targets
 =======
@@ -341,7 +385,17 @@ own, with a reference written from the specification.
        and bypass, summary and page fills of pages 0 to 15, return fields,
        configuration by packet and by ``CFG_COMMIT``, MBIST and REPAIR
        refusals, reads, writes, broadcasts and merges of node registers, the
-       repair registers and the interrupt line. With no memory present, every
+       repair registers and the interrupt line. A ``CFG_COMMIT`` write acts
+       before the word that the node latches at the edge that ends the cycle
+       in which the write reached it, so a header at that edge runs under the
+       staged configuration, and a write that reaches the node in the cycle of
+       a CFG trailer in its hop register is lost to the packet. Random traffic
+       drives commits beside headers and in the three cycles from a good CFG
+       trailer on, never into a STREAM or CAPTURE packet after its header, and
+       fails unless a commit meets a header and one is lost to a trailer. Where
+       a commit and a CFG trailer at the next edge both act, interrupt bit 4 is
+       left open, and so are the configuration bits of a status word written
+       at the commit's own edge. With no memory present, every
        accepted MBIST packet has a one-cycle session, and a STREAM or CAPTURE
        header right behind its trailer is ignored and reported, while one a
        cycle later is taken, and a disable in the counting cycle of such a
@@ -350,7 +404,17 @@ own, with a reference written from the specification.
        capture windows. A register read must show the state of the cycle in
        which it passes the node. An access to a partition that is leaving
        reset may be answered either way, and the reference takes the node's
-       response bit to decide whether a write was taken. Random traffic also
+       response bit to decide whether a write was taken. Broadcast writes to
+       partition registers also reach powered-off partitions, which answer
+       with the error bit and take nothing. They are held back only while a
+       partition may be in its power-on window, where an error from a node
+       upstream would hide its answer. Headers are held back only from a node
+       in its power-on window that they address, because whether the node
+       took such a packet often shows only much later. With
+       ``+power_on_window`` each node is powered up six times, with partition
+       writes, reads and commits that reach it one a cycle from cycle e to
+       e+4 after the edge e that samples the power-on, and the run fails
+       unless every cycle from e+1 to e+3 was reached. Random traffic also
        sends STREAM packets into capture windows, so that shifts are held and
        packets overrun. Scan results are compared only once the settle time
        has passed. With ``+node_memories`` node 17 gets three memories from the
@@ -361,7 +425,8 @@ own, with a reference written from the specification.
        Test scheduler.
      - ``node_random`` and ``node_seed11`` (3,000 packets each),
        ``node_long`` (10,000 packets, with a broadcast write while a
-       partition is off), ``node_cases`` and ``node_memories``
+       partition is off), ``node_cases``, ``node_memories``,
+       ``node_power_window`` and ``node_commit_in_capture``
    * - ``unit_mbist``
      - One node's MBIST engine, collars and memory fail log with SRAM models,
        a scheduler stub and a BIRA stub, against a reference run of every
@@ -434,7 +499,7 @@ own, with a reference written from the specification.
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on eight property sets. Each set is a harness
+``make formal`` runs SymbiYosys on nine property sets. Each set is a harness
 module in ``dv/formal`` around one unit, or the units of the credit loop, with
 its own sby file. The harness holds a reference of the unit written from the
 specification, starts every trace in reset, drives every input freely
@@ -448,8 +513,9 @@ which shows that the assumptions leave the properties something to check. A
 task passes only when sby reports PASS, so a failed, undecided or timed-out
 proof fails the target. Each proof was seen to fail on a copy of its unit with
 a one-line fault, such as an off-by-one in a bound or a count. The seventeen
-tasks took four minutes as two jobs (``make -j2 formal``) on a heavily loaded
-machine. The longest are the proofs of the TAP bridge FIFO (about three
+tasks of the first eight sets took four minutes as two jobs (``make -j2
+formal``) on a heavily loaded machine, and the two tasks of the fuse-load set
+took 25 s as two jobs on a loaded machine. The longest are the proofs of the TAP bridge FIFO (about three
 minutes) and of the credit loop (under two minutes).
 
 Yosys reads the RTL through ``read_slang`` and proves immediate assertions
@@ -587,6 +653,22 @@ in its own cycle and a checker may sample it one edge later.
      - ``enf_top_checker`` for ``push_at_spend`` and ``credit_loop`` at the
        ring latency of ``NODE_COUNT`` cycles, ``enf_axis_out_checker`` for
        the others
+   * - ``enf_fuse`` with the BIRA at ``NODE_COUNT`` 8, the analyze record
+       buffer replaced by free read data, cover depth 16
+     - None. Commands, control-ring answers, the scheduler, the pulse width
+       and the answers of the eFuse macro are free.
+     - The fuse controller takes every read of the fuse load in the cycle in
+       which the load issues it (``read_never_waits``). Outside a burn only
+       the load reads, with no read of its own in flight or in the cycle of
+       the answer, and a burn leaves the controller idle before the walk
+       after it starts.
+     - ``enf_repair_dist_load_checker``
+
+The fuse-load set is proved at eight nodes, because ``abc pdr`` had not
+finished after ten minutes at 64. The node count sizes the analyze walk, the parser's
+node check and the control ring. The reason the property holds (only the load
+reads outside a burn, one read at a time) does not depend on it, but larger
+sizes are not proved.
 
 The ring as a whole is not proved. Its latency of k+3 cycles to node k and the
 absence of lost or duplicated packets follow from the hop properties and are
@@ -780,8 +862,13 @@ merged the files of all 133 tests of the suite.
      - at least 90 %
      - 98.73 % (1,707 of 1,729)
    * - Cover properties hit
-     - all 89
+     - all 88
      - 87 of 89, the other two listed as not hit
+
+The run counted ``c_wait`` of the fuse load, a read that waits for the fuse
+controller, which has since been proved unreachable (see Formal proofs) and
+replaced by the assertion ``a_read_never_waits``. That leaves 88 cover
+properties, and the run has not been repeated since.
 
 That run took 1,513 s for the coverage step, against 944 s for lint, elab and
 test in the same ``.ci/run``, so coverage costs about one and a half times the
@@ -855,10 +942,6 @@ checker declares.
    * - ``enf_repair_dist_load_checker``
      - ``c_load_finish``
      - A fuse load ends.
-     - Target 4
-   * - ``enf_repair_dist_load_checker``
-     - ``c_wait``
-     - A fuse read waits for the controller.
      - Target 4
    * - ``enf_repair_dist_load_checker``
      - ``c_back_to_back``
@@ -1340,6 +1423,20 @@ The findings of the design review keep their tests in the review tables.
        under the committed configuration, and one sampled earlier must meet
        the old one.
      - in make test
+   * - ``CFG_COMMIT`` beside a header and beside a CFG trailer
+     - ``node_random``, ``node_long``, ``node_cases`` and ``node_seed11`` print
+       how many commits met a header of their edge, were lost to a CFG
+       trailer or gave way to one at the next edge.
+     - in make test
+   * - ``CFG_COMMIT`` that reaches a node while a CAPTURE trailer is
+       delivered, with the legal configuration in force for the header
+     - ``node_commit_in_capture``, which expects one capture pulse under the
+       header's configuration.
+     - in make test, known issue
+   * - Partition access in each cycle after power-on
+     - ``node_power_window``, with the either-answer cycles e+1 to e+3 and the
+       fixed answers of cycles e and e+4.
+     - in make test
    * - Compare, sticky bits and fail log
      - ``top_scan_compare`` and ``top_scan_example``.
      - in make test
@@ -1371,7 +1468,19 @@ The findings of the design review keep their tests in the review tables.
        with ``STATUS`` read inside each packet) and
        ``top_mbist_ignored_cut`` (ignored STREAM packets cut by a disable
        and by a power-off before and after the first prefix word, and an
-       ignored CAPTURE cut by a power-off).
+       ignored CAPTURE cut by a power-off). ``top_mbist_power`` also
+       disables a node after its last done pulse and compares the node's
+       MBIST state with the model in full. ``top_mbist_stop_status`` reads
+       ``BIST_STATUS`` every few cycles while a waiting node and two testing
+       nodes under a cap of three are stopped by disables and a power-off,
+       in the cycles after a stop that frees the lanes of a waiting node
+       which is stopped one cycle later (a disable and a power-off in both
+       orders), and in the cycles after a grant falls at the end of a session
+       and a waiting node takes its lanes. Every read must match the model in
+       full.
+       ``top_mbist_stop_empty`` disables a node in the counting cycle of a
+       session without memories, which records error 7, and one cycle later,
+       which records nothing.
      - in make test
    * - MBIST, BIRA and soft repair
      - ``top_mbist_repair`` on the default build and ``nobira_mbist_repair``
@@ -1468,6 +1577,13 @@ The findings of the design review keep their tests in the review tables.
        mid-packet) and ``noaxis_ports`` (the build without the
        port, whose AXI4-Stream outputs must stay zero while TAP packets go to
        every destination).
+     - in make test
+   * - Timing of the ownership settings, the TAP bridge words and the credits
+     - ``top_ports_random`` on four seeds at eight nodes and one at 64, with
+       the counts of the cases each rule decided. Seed 5 is a known failure:
+       an AXI4-Stream controller frame takes the ownership error count in the
+       cycle of a dropped test-port word, for which the specification gives
+       no order.
      - in make test
    * - Register header
      - ``dv/enf_regs_check.py`` reads the register tables of Enif-PSN

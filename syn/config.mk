@@ -42,20 +42,18 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.5
 
 # make pnr lays out the head (enf_head) and the node in pieces, each a block of its own under the
-# same clock and port budget. Units of the node are laid out as they are or grouped by the enf_pnr_*
-# wrappers in syn/. Every piece takes the flow's own steps, with timing-driven and
-# routability-driven placement and timing repair after the clock tree and after global route. Hold
-# is repaired with a margin of 20 ps.
-PNR_TOPS = enf_head enf_pnr_% enf_mbist enf_bira
+# same clock and port budget, and each a module of the design. Every piece takes the flow's own
+# steps, with timing-driven and routability-driven placement and timing repair after the clock
+# tree and after global route. Hold is repaired with a margin of 20 ps.
+PNR_TOPS = enf_head enf_node_aon enf_node_scan enf_mbist enf_bira enf_node_store
 ifneq ($(filter $(PNR_TOPS),$(SYN_TOP)),)
-export VERILOG_FILES += $(wildcard $(ENF_HOME)/syn/enf_pnr_*.sv)
 export HOLD_SLACK_MARGIN = 20
 export POST_FINAL_REPORT_TCL = $(ENF_HOME)/syn/pnr_corners.tcl
 
 # pieces with many ports for their cells get a larger core, so that the ports find room on the
 # edge tracks of M4 and M5 two tracks apart (about 0.03 um of core side for every port bit)
-PNR_UTILIZATION_enf_pnr_aon = 8
-PNR_UTILIZATION_enf_pnr_store = 10
+PNR_UTILIZATION_enf_node_aon = 8
+PNR_UTILIZATION_enf_node_store = 10
 PNR_UTILIZATION_enf_mbist = 25
 PNR_UTILIZATION_enf_bira = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(SYN_TOP)),40)

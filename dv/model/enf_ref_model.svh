@@ -69,7 +69,7 @@ typedef struct {
   int unsigned release_time;
 } enf_setting_t;
 
-// a pushed TAP word: the edges between which it may first be offered to the ingress
+// a pushed TAP word: the edges at which it can first transfer into the ingress
 typedef struct {
   longint earliest;
   longint latest;
@@ -346,6 +346,9 @@ class enf_model_world;
   longint ring_packet;
   int ring_owner;
   enf_source_e ring_source;
+  bit ring_made;
+  bit stall_trailer_waits;
+  bit deferred_trailer;
 
   // egress
   bit egress_return;
@@ -426,6 +429,9 @@ class enf_model_world;
     port_mismatch = "";
     stage = 0;
     ring_valid = 1'b0;
+    ring_made = 1'b0;
+    stall_trailer_waits = 1'b0;
+    deferred_trailer = 1'b0;
     egress_return = 1'b0;
     egress_crc = 0;
     egress_source = SRC_TEST_PORT;
@@ -496,6 +502,9 @@ class enf_model_world;
     other.ring_packet = ring_packet;
     other.ring_owner = ring_owner;
     other.ring_source = ring_source;
+    other.ring_made = ring_made;
+    other.stall_trailer_waits = stall_trailer_waits;
+    other.deferred_trailer = deferred_trailer;
     other.egress_return = egress_return;
     other.egress_crc = egress_crc;
     other.egress_source = egress_source;
@@ -533,6 +542,7 @@ class enf_model_world;
         ownership_errors != other.ownership_errors || framing_errors != other.framing_errors ||
         last_code != other.last_code || last_header != other.last_header ||
         credits != other.credits || axis_waits != other.axis_waits ||
+        stall_trailer_waits != other.stall_trailer_waits ||
         port_mismatch != other.port_mismatch ||
         stage != other.stage || egress_return != other.egress_return ||
         egress_crc != other.egress_crc || port_source != other.port_source ||
@@ -744,23 +754,18 @@ class enf_model_world;
     return word;
   endfunction
 
-  // Scheduler status word of a cycle. The model knows every request by then, so the word is exact
-  // before any grant can have fallen, with no stop of a requesting node that the model has yet to
-  // apply and no repair command that may hold the grants.
+  // Scheduler status word of a cycle. The model knows every request and every stop by then, so
+  // the word is exact before any grant can have fallen and while no repair command may hold the
+  // grants.
   function void bist_status_word(input longint cycle, output logic [WordWidth-1:0] word,
                                  output logic [WordWidth-1:0] care);
     bit exact;
     if (cycle > irq.sched_cycle) begin
-      irq.advance(cycle, ctx.mem, ctx.fuse_open_until);
+      sched_advance(cycle);
       take_grants();
     end
     exact = cycle == irq.sched_cycle && irq.pointer_known && cycle >= ctx.fuse_open_until &&
         cycle < irq.release_bound();
-    for (int k = 0; k < int'(node_count) && exact; k++) begin
-      bit powered_off;
-      longint power_edge;
-      if (irq.request[k] != 0 && went_off(k, cycle + k + 2, powered_off, power_edge)) exact = 1'b0;
-    end
     irq.bist_status(word, care, exact);
   endfunction
 
@@ -797,6 +802,25 @@ class enf_model_world;
     return !ctx.lock_valid || ctx.lock_owner == port;
   endfunction
 
+  // the port that the grant rule picks at a ring with no owner, under a given lock
+  function enf_owner_e grant_under(input enf_model_input_t in, input bit lock_valid,
+                                   input logic [1:0] lock_owner);
+    bit tap_offers = in.tap_free ? in.other_valid && in.other_source == SRC_TAP : in.tap_must;
+    if (owner != OWNER_NONE) return owner;
+    if (in.tp_valid && (!lock_valid || lock_owner == OWNER_TEST_PORT)) return OWNER_TEST_PORT;
+    if (tap_offers && (!lock_valid || lock_owner == OWNER_TAP)) return OWNER_TAP;
+    if (in.axis_offered && (!lock_valid || lock_owner == OWNER_AXIS)) return OWNER_AXIS;
+    return OWNER_NONE;
+  endfunction
+
+  // whether the owner's idle cycle completes a given release time
+  function bit releases_under(input enf_model_input_t in, input int unsigned release_time);
+    if (owner == OWNER_NONE || in_packet || in.other_valid) return 1'b0;
+    if (discarding && discard_source == SRC_TEST_PORT) return 1'b0;
+    if (!owner_idle(in)) return 1'b0;
+    return release_count + 1 >= (release_time == 0 ? 1 : release_time);
+  endfunction
+
   function void port_fault(input longint cycle, input string text);
     if (port_mismatch == "") port_mismatch = $sformatf("edge %0d: %s", cycle, text);
   endfunction
@@ -810,18 +834,15 @@ class enf_model_world;
     bit axis_seen = in.other_valid && in.other_source == SRC_AXIS;
     bit axis_may;
     bit axis_must;
-    int strict_credits = credits;
-    int loose_credits = credits + int'(in.credit_returned);
-    bit needs_credit;
+    bit needs_credit = axis_needs_credit(in);
 
     // ready of the AXI4-Stream port under the credit rule
-    if (in_packet && port_source == SRC_AXIS) needs_credit = header[19];
-    else if (discarding && discard_source == SRC_AXIS) needs_credit = 1'b0;
-    else needs_credit = in.axis_data[19];
-    axis_may = in.axis_offered && (!needs_credit || loose_credits > 0);
-    axis_must = in.axis_offered && (!needs_credit || strict_credits > 0);
-    if (!in_packet && !discarding && in.axis_data[19] &&
-        header_error(in.axis_data, node_count) != ERR_NONE) begin
+    axis_may = in.axis_offered && (!needs_credit || credit_held());
+    axis_must = axis_may;
+
+    // a stall trailer that waits for a credit holds the port off until it is placed
+    if (stall_trailer_waits) begin
+      axis_may = 1'b0;
       axis_must = 1'b0;
     end
 
@@ -871,20 +892,37 @@ class enf_model_world;
         if (tap_seen) port_fault(cycle, "TAP bridge word taken while AXI4-Stream owns the ring");
         if (axis_seen && !axis_may) port_fault(cycle, "AXI4-Stream word taken with no egress credit");
         if (!axis_seen && axis_must) begin
-          port_fault(cycle, $sformatf("axis_in_tready low for the owner with %0d credits", strict_credits));
+          port_fault(cycle, $sformatf("axis_in_tready low for the owner with %0d credits", credits));
         end
       end
     endcase
     if (axis_seen || !in.axis_offered) axis_waits = 1'b0;
   endfunction
 
-  // credits spent by a returning AXI4-Stream word that entered the ring, and returned one cycle
-  // after the transfer on axis_out
+  // the offered AXI4-Stream word belongs to a returning packet and is not discarded
+  function bit axis_needs_credit(input enf_model_input_t in);
+    if (in_packet && port_source == SRC_AXIS) return header[19];
+    if (discarding && discard_source == SRC_AXIS) return 1'b0;
+    return in.axis_data[19];
+  endfunction
+
+  // The count takes a credit pulse at the end of its cycle, so a ready decision in the pulse
+  // cycle does not see that credit.
+  function bit credit_held();
+    return credits > 0;
+  endfunction
+
+  // Every word of a returning AXI4-Stream packet that enters the ring spends a credit. The
+  // trailer that the ingress makes at a stall closure is such a word, because the egress sends
+  // it on axis_out as well.
+  function bit spends_credit();
+    if (!ring_valid || ring_source != SRC_AXIS || port_source != SRC_AXIS) return 1'b0;
+    return ring_kind == KIND_HEADER ? ring_data[19] : header[19];
+  endfunction
+
+  // credits returned one cycle after the transfer on axis_out
   function void credit_update(input enf_model_input_t in);
-    if (ring_valid && ring_source == SRC_AXIS && port_source == SRC_AXIS &&
-        (ring_kind == KIND_HEADER ? ring_data[19] : header[19])) begin
-      credits--;
-    end
+    if (spends_credit()) credits--;
     if (in.credit_returned) credits++;
   endfunction
 
@@ -899,7 +937,23 @@ class enf_model_world;
     ctx.log_setup($sformatf("clear %0d", cycle), cycle, why, -1);
   endfunction
 
+  // The stall trailer of a returning AXI4-Stream packet needs a credit. With none held it waits,
+  // and the port is held off until the first cycle with a credit.
+  function bit stall_trailer_delayed();
+    return port_source == SRC_AXIS && header[19] && !credit_held();
+  endfunction
+
+  function void stall_trailer(input longint cycle);
+    stall_trailer_waits = 1'b0;
+    bad_trailer(cycle, ERR_STALL);
+    if (port_source != SRC_TEST_PORT) begin
+      discarding = 1'b1;
+      discard_source = port_source;
+    end
+  endfunction
+
   function void bad_trailer(input longint cycle, input int code);
+    ring_made = code != ERR_EARLY_LAST;
     count_error(code, header, cycle);
     ctx.note_end(header_cycle, cycle, code);
     in_packet = 1'b0;
@@ -921,6 +975,8 @@ class enf_model_world;
     logic [WordWidth-1:0] data;
     enf_source_e source;
     ring_valid = 1'b0;
+    ring_made = 1'b0;
+    deferred_trailer = 1'b0;
     ring_kind = KIND_NONE;
     ring_ok = 1'b0;
     ring_data = '0;
@@ -967,6 +1023,15 @@ class enf_model_world;
       ring_packet = header_cycle;
       bad_trailer(cycle, ERR_TAP_ABORT);
       owner = OWNER_NONE;
+      return;
+    end
+
+    if (stall_trailer_waits) begin
+      ring_packet = header_cycle;
+      if (credit_held()) begin
+        stall_trailer(cycle);
+        deferred_trailer = 1'b1;
+      end
       return;
     end
 
@@ -1048,11 +1113,11 @@ class enf_model_world;
       // has been idle all along, so its next word is a header, while the other ports discard the
       // rest of the packet.
       if (ctx.stall_limit != 0 && idle_count == ctx.stall_limit) begin
-        bad_trailer(cycle, ERR_STALL);
-        if (port_source != SRC_TEST_PORT) begin
-          discarding = 1'b1;
-          discard_source = port_source;
+        if (stall_trailer_delayed()) begin
+          stall_trailer_waits = 1'b1;
+          return;
         end
+        stall_trailer(cycle);
       end
       return;
     end
@@ -1163,7 +1228,7 @@ class enf_model_world;
       foreach (writes[i]) if (writes[i].node == k) repair_register(k, latch, writes[i]);
       irq_node(k, latch);
     end
-    irq.advance(cycle + 2, ctx.mem, ctx.fuse_open_until);
+    sched_advance(cycle + 2);
     take_grants();
   endfunction
 
@@ -1180,41 +1245,150 @@ class enf_model_world;
     return 1'b0;
   endfunction
 
-  // A disable that the engine first sees after the last done pulse of its session does not stop
-  // it. The model can tell only for a session whose grant cycle it knows.
-  function bit disable_late(input int k, input longint latch);
-    longint seen = Never;
-    enf_lane_plan plan;
-    if (!mem[k].session_open || mem[k].session_empty) return 1'b0;
-    if (!irq.was_granted(k) || !irq.grant_exact[k]) return 1'b0;
-    foreach (ctx.node_events[k].ids[i]) begin
-      int id = ctx.node_events[k].ids[i];
-      if (ctx.events[id].is_power || ctx.events[id].value) continue;
-      if (ctx.events[id].sampled + 1 > node_time[k] && ctx.events[id].sampled + 1 <= latch &&
-          ctx.events[id].sampled < seen) begin
-        seen = ctx.events[id].sampled;
-      end
-    end
-    if (seen == Never) return 1'b0;
-    plan = mem[k].lane_plan(mem[k].outcome, irq.grant_lanes[k]);
-    return seen > irq.grant_cycle[k] + 2 + plan.last_done;
-  endfunction
-
-  // power and enable changes of node k up to a latch edge
+  // power and enable changes of node k up to a latch edge, where the scheduler may be brought up
+  // to cycle latch - k
   function void catch_up(input int k, input longint latch);
     bit powered_off;
     longint power_edge;
     if (went_off(k, latch, powered_off, power_edge)) begin
-      bit running = mem[k].session_open && !mem[k].session_empty;
       if (node_packet[k] != NODE_IDLE) node_packet[k] = NODE_IGNORING;
-      if (powered_off || !disable_late(k, latch)) enf_mem_hooks::went_off(this, k, powered_off);
+      mbist_stop(k, mbist_stop_cycle(k, latch), powered_off, latch - k);
       if (powered_off) begin
         scan[k].power_cut(power_edge + 1);
         reset_partition(k);
       end
-      if (running && !mem[k].session_open) irq.stopped(k);
     end
     node_time[k] = latch;
+  endfunction
+
+  // Cycle t in which the MBIST engine of node k first sees the earliest disable or power-off that
+  // the node applies between its last word and this latch. The engine sees a disable in the cycle
+  // in which the node first samples it, and a power-off holds the partition in reset from the
+  // cycle after the first synchronizer edge.
+  function longint mbist_stop_cycle(input int k, input longint latch);
+    longint stop = Never;
+    foreach (ctx.node_events[k].ids[i]) begin
+      int id = ctx.node_events[k].ids[i];
+      longint effective;
+      if (ctx.events[id].value) continue;
+      effective = ctx.events[id].sampled + (ctx.events[id].is_power ? 2 : 1);
+      if (effective > node_time[k] && effective <= latch && ctx.events[id].sampled < stop) begin
+        stop = ctx.events[id].sampled;
+      end
+    end
+    return stop;
+  endfunction
+
+  // Lanes that page 4 shows for a session stopped in cycle t: those of a grant that the engine
+  // saw by then.
+  function int unsigned mbist_stop_lanes(input int k, input longint stop);
+    if (!irq.was_granted(k) || irq.grant_cycle[k] > stop) return 0;
+    return irq.grant_lanes[k];
+  endfunction
+
+  // The outcome of a disable or power-off that the engine first sees in cycle t, from the
+  // session's grant. A disable after the last done pulse stops nothing. Without a grant by cycle
+  // t+1 the lanes never started, and a grant after the scheduler horizon starts its lanes too
+  // late for any record by cycle t when the horizon is at most ten cycles short of it. Where a
+  // repair command or an unknown pointer leaves the grants inexact, the outcome stays open.
+  function void mbist_stop(input int k, input longint stop, input bit powered_off,
+                           input longint horizon);
+    enf_mem_node node = mem[k];
+    if (!node.session_open) return;
+    if (node.session_empty) begin
+      if (!powered_off) node.stop_empty_session(stop);
+      return;
+    end
+    sched_advance(horizon);
+
+    if (irq.was_granted(k) ? !irq.grant_exact[k] : irq.unsure || !irq.pointer_known) begin
+      if (!powered_off) node.stop_session();
+      return;
+    end
+    if (irq.was_granted(k)) begin
+      longint lane_start = irq.grant_cycle[k] + 2;
+      enf_lane_plan plan = node.lane_plan(node.outcome, irq.grant_lanes[k]);
+      if (powered_off) begin
+        node.power_off_flags(stop, stop - 5 - lane_start, irq.grant_lanes[k]);
+      end else if (stop <= lane_start + plan.last_done) begin
+        node.stop_timed(stop, stop - lane_start, irq.grant_lanes[k], mbist_stop_lanes(k, stop));
+      end
+      return;
+    end
+
+    if (irq.sched_cycle < stop - 10) begin
+      $error("model: node %0d stopped in cycle %0d with the scheduler known only to cycle %0d", k,
+             stop, irq.sched_cycle);
+      if (!powered_off) node.stop_session();
+      irq.stopped(k);
+      return;
+    end
+    if (powered_off) node.power_off_flags(stop, -1, 1);
+    else node.stop_timed(stop, -1, 1, 0);
+    node.lanes_pending = irq.sched_cycle < stop;
+  endfunction
+
+  // Scheduler brought up to a cycle with the stops of requesting nodes in their own cycles
+  function void sched_advance(input longint horizon);
+    int k;
+    longint stop;
+    while (sched_next_stop(horizon, k, stop)) begin
+      if (irq.sched_cycle > stop + 1) begin
+        $error("model: the stop of node %0d in cycle %0d reached the scheduler in cycle %0d", k,
+               stop, irq.sched_cycle);
+      end
+      if (stop + 1 > irq.sched_cycle) irq.advance(stop + 1, ctx.mem, ctx.fuse_open_until);
+      sched_stop(k, stop);
+    end
+    irq.advance(horizon, ctx.mem, ctx.fuse_open_until);
+  endfunction
+
+  // the earliest stop of a requesting node whose request falls by the horizon
+  function bit sched_next_stop(input longint horizon, output int node, output longint stop);
+    node = -1;
+    stop = Never;
+    for (int k = 0; k < int'(node_count); k++) begin
+      if (irq.request[k] == 0) continue;
+      foreach (ctx.node_events[k].ids[i]) begin
+        int id = ctx.node_events[k].ids[i];
+        longint cycle = ctx.events[id].sampled;
+        if (ctx.events[id].value || cycle + 1 > horizon || cycle + 1 < irq.request_cycle[k])
+          continue;
+        if (irq.grant[k] != 0 && irq.release_at[k] <= cycle + 2) continue;
+        if (cycle < stop) begin
+          stop = cycle;
+          node = k;
+        end
+      end
+    end
+    return node >= 0;
+  endfunction
+
+  // A node stopped in cycle t lowers its request in cycle t+1, so the scheduler can still grant
+  // it in that cycle, and a grant that it holds is 0 from cycle t+2.
+  function void sched_stop(input int k, input longint stop);
+    if (irq.grant[k] != 0 ? !irq.grant_exact[k] : irq.unsure || !irq.pointer_known) begin
+      irq.unsure = 1'b1;
+    end
+    if (mem[k].lanes_pending && mem[k].stop_cycle == stop) begin
+      mem[k].lanes_granted = mbist_stop_lanes(k, stop);
+      mem[k].lanes_pending = 1'b0;
+    end
+    if (irq.grant[k] != 0) begin
+      irq.release_at[k]  = stop + 2;
+      irq.release_min[k] = stop + 2;
+    end else begin
+      irq.release_session(k);
+    end
+  endfunction
+
+  // a stop of the node's last request that the scheduler applies in its own cycle
+  function bit sched_stop_timed(input int k);
+    foreach (ctx.node_events[k].ids[i]) begin
+      int id = ctx.node_events[k].ids[i];
+      if (!ctx.events[id].value && ctx.events[id].sampled + 1 >= irq.request_cycle[k]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function void node_word(input int k, input longint latch, input longint cycle);
@@ -1345,7 +1519,7 @@ class enf_model_world;
     logic [8:0] flags;
     logic [8:0] flags_known;
     mem[k].advance(latch);
-    if (irq.request[k] != 0 && irq.release_at[k] == Never &&
+    if (irq.request[k] != 0 && irq.release_at[k] == Never && !sched_stop_timed(k) &&
         (!mem[k].session_open || mem[k].session_empty)) begin
       // a stop can come before the grant that the block gave, so the order is then open
       if (irq.grant[k] == 0 && irq.request_cycle[k] + 1 < latch) irq.pointer_known = 1'b0;
@@ -1474,7 +1648,6 @@ class enf_ref_model;
   bit tap_closes[longint];
 
   // TAP bridge words pushed and not yet taken, and the port decisions the design broke
-  localparam int TapRefillEdges = 2;
   enf_tap_window_t tap_windows[$];
   longint tap_last_transfer;
   bit tap_free;
@@ -1484,6 +1657,18 @@ class enf_ref_model;
   longint unsigned both_headers;
   longint unsigned both_headers_no_owner;
   longint unsigned tap_words_timed;
+
+  // outcomes that the exact timing rules of the ports decided
+  longint unsigned setting_decisions;
+  longint unsigned tap_words_exact;
+  longint unsigned made_trailer_credits;
+  longint unsigned deferred_trailers;
+  longint unsigned credit_edge_decisions;
+  longint setting_edge;
+  bit setting_lock_valid;
+  logic [1:0] setting_lock_owner;
+  int unsigned setting_release_time;
+  longint tap_first_edge;
   longint next_cycle;
   bit in_reset;
   longint reset_cycle;
@@ -1512,6 +1697,13 @@ class enf_ref_model;
     both_headers = 0;
     both_headers_no_owner = 0;
     tap_words_timed = 0;
+    setting_decisions = 0;
+    tap_words_exact = 0;
+    made_trailer_credits = 0;
+    deferred_trailers = 0;
+    credit_edge_decisions = 0;
+    setting_edge = -1;
+    tap_first_edge = -1;
   endfunction
 
   function int unsigned latency();
@@ -1620,13 +1812,33 @@ class enf_ref_model;
     axis_returns[cycle] = 1'b1;
   endfunction
 
-  // a word that Update-DR pushed, with the edges at which it can first be offered
-  function void tap_pushed(input longint earliest, input longint latest);
+  // Edge E, the first clk edge after the Update-DR edge, samples the new write pointer, and the
+  // word transfers at E+3 when the ingress is ready. An Update-DR edge at the time of a clk edge
+  // lies in that edge's sampling window, so either of the two edges can be E. The Update-DR
+  // comes offset time units after clk edge reference_edge.
+  function enf_tap_window_t tap_push_edges(input longint reference_edge, input longint offset,
+                                           input longint period);
     enf_tap_window_t window;
+    window.latest = reference_edge + offset / period + 4;
+    window.earliest = (offset % period == 0) ? window.latest - 1 : window.latest;
+    return window;
+  endfunction
+
+  // a word that waited behind another is offered from the edge at which that word transfers
+  function void tap_offer_window(input longint cycle, ref enf_model_input_t in);
+    longint earliest = tap_windows[0].earliest;
+    longint latest = tap_windows[0].latest;
+    if (tap_last_transfer + 1 > earliest) earliest = tap_last_transfer + 1;
+    if (tap_last_transfer + 1 > latest) latest = tap_last_transfer + 1;
+    in.tap_may = cycle >= earliest;
+    in.tap_must = cycle >= latest;
+    tap_first_edge = earliest == latest ? earliest : -1;
+  endfunction
+
+  // a word that Update-DR pushed
+  function void tap_pushed(input longint reference_edge, input longint offset, input longint period);
     if (in_reset) return;
-    window.earliest = earliest;
-    window.latest = latest;
-    tap_windows.push_back(window);
+    tap_windows.push_back(tap_push_edges(reference_edge, offset, period));
     tap_free = 1'b0;
   endfunction
 
@@ -1638,10 +1850,14 @@ class enf_ref_model;
     tap_mid = 1'b0;
   endfunction
 
-  // CONTROL and RELEASE_TIME written at edge w are in force for words transferred from w+1
+  // first transfer edge that a CONTROL or RELEASE_TIME write completing at an edge governs
+  function longint setting_effect_edge(input longint complete_edge);
+    return complete_edge + 1;
+  endfunction
+
   function void lock_at(input longint edge_number, input bit valid, input logic [1:0] owner);
     enf_setting_t setting;
-    setting.edge_number = edge_number + 1;
+    setting.edge_number = setting_effect_edge(edge_number);
     setting.is_lock = 1'b1;
     setting.lock_valid = valid;
     setting.lock_owner = owner;
@@ -1651,7 +1867,7 @@ class enf_ref_model;
 
   function void release_time_at(input longint edge_number, input int unsigned value);
     enf_setting_t setting;
-    setting.edge_number = edge_number + 1;
+    setting.edge_number = setting_effect_edge(edge_number);
     setting.is_lock = 1'b0;
     setting.lock_valid = 1'b0;
     setting.lock_owner = '0;
@@ -1662,6 +1878,13 @@ class enf_ref_model;
   function void port_inputs(input longint cycle, ref enf_model_input_t in);
     // a build without the AXI4-Stream port never grants it
     if (!ctx.enable_axis) in.axis_offered = 1'b0;
+    tap_first_edge = -1;
+    if (ctx.settings.size() != 0 && ctx.settings[0].edge_number <= cycle) begin
+      setting_edge = cycle;
+      setting_lock_valid = ctx.lock_valid;
+      setting_lock_owner = ctx.lock_owner;
+      setting_release_time = ctx.release_time;
+    end
     while (ctx.settings.size() != 0 && ctx.settings[0].edge_number <= cycle) begin
       enf_setting_t setting = ctx.settings.pop_front();
       if (setting.is_lock) begin
@@ -1681,12 +1904,7 @@ class enf_ref_model;
     if (tap_free) begin
       in.tap_may = 1'b1;
     end else if (tap_windows.size() != 0) begin
-      longint earliest = tap_windows[0].earliest;
-      longint latest = tap_windows[0].latest;
-      if (tap_last_transfer + 1 > earliest) earliest = tap_last_transfer + 1;
-      if (tap_last_transfer + 1 + TapRefillEdges > latest) latest = tap_last_transfer + 1 + TapRefillEdges;
-      in.tap_may = cycle >= earliest;
-      in.tap_must = cycle >= latest;
+      tap_offer_window(cycle, in);
     end
     in.tap_header = in.tap_must && !tap_mid;
     if (in.tap_header && in.axis_header) begin
@@ -1698,6 +1916,42 @@ class enf_ref_model;
     end
   endfunction
 
+  // A CONTROL or RELEASE_TIME write decided an outcome when the grant or the release of its
+  // effect edge, or of the edge before, comes out otherwise under the setting it replaced or
+  // under the one that follows.
+  function void count_setting_decision(input longint cycle, input enf_model_input_t in);
+    bit lock_valid = ctx.lock_valid;
+    logic [1:0] lock_owner = ctx.lock_owner;
+    int unsigned release_time = ctx.release_time;
+    enf_model_world world;
+    if (worlds.size() == 0) return;
+    world = worlds[0];
+    if (setting_edge == cycle) begin
+      lock_valid = setting_lock_valid;
+      lock_owner = setting_lock_owner;
+      release_time = setting_release_time;
+    end else begin
+      bit upcoming = 1'b0;
+      foreach (ctx.settings[i]) begin
+        if (ctx.settings[i].edge_number != cycle + 1) continue;
+        upcoming = 1'b1;
+        if (ctx.settings[i].is_lock) begin
+          lock_valid = ctx.settings[i].lock_valid;
+          lock_owner = ctx.settings[i].lock_owner;
+        end else begin
+          release_time = ctx.settings[i].release_time;
+        end
+      end
+      if (!upcoming) return;
+    end
+    if (world.grant_under(in, lock_valid, lock_owner) !=
+        world.grant_under(in, ctx.lock_valid, ctx.lock_owner) ||
+        world.releases_under(in, release_time) != world.releases_under(in, ctx.release_time)) begin
+      setting_decisions++;
+      if (ctx.trace) $display("model: setting decided the ports at edge %0d", cycle);
+    end
+  endfunction
+
   // the design's transfers of the cycle move the port queues on
   function void port_transfers(input longint cycle, input enf_model_input_t in);
     if (in.other_valid && in.other_source == SRC_TAP) begin
@@ -1705,6 +1959,7 @@ class enf_ref_model;
       tap_last_transfer = cycle;
       tap_mid = !in.other_last;
       if (!in.tap_free) tap_words_timed++;
+      if (!in.tap_free && cycle == tap_first_edge) tap_words_exact++;
     end
     if (in.other_valid && in.other_source == SRC_AXIS) axis_mid = !in.other_last;
     if (in.tap_close) tap_mid = 1'b0;
@@ -1812,6 +2067,14 @@ class enf_ref_model;
     in.axis_offered = axis_offers.exists(cycle);
     in.tap_close = tap_closes.exists(cycle);
     port_inputs(cycle, in);
+    count_setting_decision(cycle, in);
+
+    // the owner's word that a credit pulse of the decision cycle must not admit
+    if (worlds.size() != 0 && worlds[0].owner == OWNER_AXIS && in.axis_offered &&
+        in.credit_returned && !worlds[0].credit_held() && !worlds[0].stall_trailer_waits &&
+        worlds[0].axis_needs_credit(in)) begin
+      credit_edge_decisions++;
+    end
     pending = worlds;
     while (pending.size() != 0) begin
       enf_model_world world = pending.pop_front();
@@ -1827,6 +2090,10 @@ class enf_ref_model;
       end
     end
     worlds = done;
+    if (worlds.size() != 0 && worlds[0].ring_made && worlds[0].spends_credit()) begin
+      made_trailer_credits++;
+      if (worlds[0].deferred_trailer) deferred_trailers++;
+    end
     port_verdict(cycle);
     port_transfers(cycle, in);
     merge(cycle);
@@ -1998,7 +2265,7 @@ class enf_ref_model;
   // scheduler and interrupt sources brought up to the inputs processed so far
   function void irq_sync();
     foreach (worlds[i]) begin
-      worlds[i].irq.advance(next_cycle + 2, ctx.mem, ctx.fuse_open_until);
+      worlds[i].sched_advance(next_cycle + 2);
       worlds[i].take_grants();
       for (int k = 0; k < int'(node_count); k++) worlds[i].irq_node(k, next_cycle + k + 2);
     end
