@@ -449,7 +449,10 @@ own, with a reference written from the specification.
        gives. An MBIST session on two lanes, and one that a disable stops
        while its third memory is in test, are checked against request,
        operation and result timing typed from sections Test sequence and
-       Test scheduler.
+       Test scheduler. The full session also gets an ``ACTION`` write that
+       reaches the node in its last busy cycle (d+6), which must be refused
+       with code 2, and one of code 0 in the next cycle, which must be
+       accepted.
 
        With ``+random_memories`` nodes 17 and 63 get small memories (2 to 8
        words) with stuck-at and transition faults in their cells and spares,

@@ -952,8 +952,11 @@ package node_model_pkg;
     // with no memory to test, the session of an MBIST trailer latched at edge t is still in
     // progress when the next word is delivered, so a header latched at edge t+1 is ignored
     // a session that a disable stops in its counting cycle holds for two more cycles
+    // a register write handled at the edge at which a session ends acted in the cycle before,
+    // while the session was still in progress
     function bit in_session(input longint now);
       if (memories != null && memories.open) return now > memories.trailer + 1;
+      if (memories != null && memories.end_seen == now) return 1'b1;
       if (stop_edge == session_edge + 1) return now > session_edge && now <= session_edge + 3;
       return now == session_edge + 1;
     endfunction
@@ -1108,7 +1111,8 @@ package node_model_pkg;
     endfunction
 
     // A session ends after the words that the node latches at the edge that starts its last
-    // cycle, which still show it in progress, and before the register accesses of that cycle.
+    // cycle, which still show it in progress, and before the register reads of that cycle, which
+    // are taken at this edge. The register writes handled at this edge belong to the cycle before.
     function void memory_edge(input longint c);
       bit done_before;
       bit fail_before;

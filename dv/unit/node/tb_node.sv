@@ -1728,8 +1728,17 @@ module tb_node;
       longint last_done;
       longint seen;
       longint request_end;
+      longint action_edge;
+      logic [7:0] errors_before;
       bit active;
       logic [2:0] request;
+
+      // command errors before the session
+      header = send_page_request(NodeIds[MemorySlot], 4, 1'b0, 1'b1, 0);
+      drain();
+      frame = take_frame(header);
+      state = frame == null || frame.payload.size() < 2 ? 'x : frame.payload[1];
+      errors_before = state[23:16];
 
       payload.push_back(32'h0000_0070);
       payload.push_back(32'h0000_0212);
@@ -1749,7 +1758,20 @@ module tb_node;
         schedule(seen, EVENT_ENABLE, MemorySlot, 1'b0);
         schedule(seen + 6, EVENT_ENABLE, MemorySlot, 1'b1);
       end
+
+      // ACTION writes that reach the node in the last cycle of the session and in the cycle after
+      // it. The first is refused with code 2 and the second, of code 0, is accepted.
+      action_edge = last_done + 6 + 1 - MemorySlot;
       while (edge_count < last_done + 20) begin
+        if (!stop && (edge_count + 2 == action_edge || edge_count + 2 == action_edge + 1)) begin
+          if (ctrl_queue.size() != 0) fail("control ring busy before the ACTION writes");
+          ctrl_queue.push_back(make_access(
+                               CTRL_RING_WRITE,
+                               NodeIds[MemorySlot],
+                               12,
+                               edge_count + 2 == action_edge ? 32'hF : 32'h0
+                               ));
+        end
         tick();
         request = edge_count >= trailer + 2 && edge_count < request_end ? 3'd2 : 3'd0;
         literal_checks++;
@@ -1782,8 +1804,11 @@ module tb_node;
       frame = take_frame(header);
       state = frame == null || frame.payload.size() < 2 ? 'x : frame.payload[1];
       literal_checks++;
-      if (state[12:0] !== 13'h0E92) begin
-        fail($sformatf("MBIST state after the session is %h", state));
+      if (state[12:0] !== (stop ? 13'h0E92 : 13'h0492) ||
+          state[23:16] !== errors_before + 8'd1) begin
+        fail($sformatf(
+             "MBIST state after the session is %h, %0d command errors before", state, errors_before
+             ));
       end
       expect_word(frame, 2, 32'h0000_0070, "memory select");
       expect_word(frame, 3, stop ? 32'h0000_0030 : 32'h0000_0070, "tested mask");
