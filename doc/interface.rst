@@ -13,13 +13,23 @@ with one register per hop and leave at the tail. Packets that carry the return
 flag go out through the egress. The ring never stalls, so a tester can drive
 the test port at full rate.
 
-Each node serves one partition. Its router, its control-ring stop and its
-repair registers are always on. Its scan host, capture controller, response
-comparator, MBIST engine with four lanes and the BIRA of each lane sit in the
-partition, which can be powered off. A second, narrower ring (the control ring)
-carries register accesses from the APB bridge and from the fuse and repair
-distributor to the nodes. A test scheduler at the head grants memory test
-sessions within a chip-wide cap.
+Each node (``enf_node``) serves one partition and has three parts. The
+always-on part (``enf_node_aon``) contains the router with its bypass, the
+control-ring stop, the always-on node registers, the repair registers with
+their fused bits and unrepairable flags, the status pages and the interrupts.
+The partition (``enf_node_part``) can be powered off. It contains the node
+configuration and the scan host with its capture controller, response
+comparator and fail log (``enf_node_scan``), the MBIST engine with four lanes
+(``enf_mbist``), the BIRA of each lane (``enf_bira``), and the repair actions,
+the result store and the partition's words of the status pages
+(``enf_node_store`` with ``enf_node_part_status``). The isolation
+(``enf_node_iso``) holds every signal from the partition to the always-on
+part, and the node's scheduler request, at zero while the partition is in
+reset.
+
+A second, narrower ring (the control ring) carries register accesses from the
+APB bridge and from the fuse and repair distributor to the nodes. A test
+scheduler at the head grants memory test sessions within a chip-wide cap.
 
 Scan chains, partition clock gates, SRAMs with their spare rows and columns and
 the eFuse macro are testbench models. This specification gives the timing that
