@@ -331,10 +331,12 @@ Top-level tests run on an eight-node build with every feature
 
 Verilator writes separate code for every instance of a large module, so a
 ring of 64 nodes came to about 1.2 GB of C++. Each top-level image therefore
-links the node as a library. The Makefile verilates ``enf_node`` alone with
-the build's ``ENABLE_COMPARE`` and ``ENABLE_BIRA`` and its bound checkers
-(``--lib-create``), compiles it once, and builds the testbench with the
-wrapper module that Verilator writes for the library in place of
+links the node as a library. The Makefile verilates ``enf_node`` alone, with
+its always-on part (``enf_node_aon``), its isolation (``enf_node_iso``), its
+partition (``enf_node_part``) and everything below them, the build's
+``ENABLE_COMPARE`` and ``ENABLE_BIRA`` and the bound checkers
+(``--lib-create``). It compiles the library once and builds the testbench
+with the wrapper module that Verilator writes for the library in place of
 ``rtl/enf_node.sv``. The wrapper has the node's ports, takes the two
 parameters and stops the simulation if they differ from those of the library.
 The RTL inside each node, with its assertions and its random initial state,
@@ -353,7 +355,10 @@ The following tests run on the 64-node default build:
   configuration,
 * ``top_scan_example``, the ``cfg node=0..47`` operation of the example
   configuration with a partition outside the tile group,
-* ``top_random_seed1``, random traffic over the full ring.
+* ``top_random_seed1``, random traffic over the full ring,
+* ``top_axis_throughput_64``, the AXI4-Stream return path at the full ring
+  latency,
+* ``top_ports_random_64``, three rounds of random traffic on all three ports.
 
 The scan tests place the chain models according to the node count and check
 the same cases on both rings. The tile cores take the first half of a
@@ -384,12 +389,14 @@ the last tile of a ring with fewer than six.
      - 6
      - 50
 
-Every test is a make job that depends on its image, so it starts as soon as
-that image is built and shares the job slots with the builds. The runner
-lists the tests by the build time of their image plus their own run time,
-longest first, from the times in the last run in the same log folder or, for
-a test without one, from ``dv/tests/durations.tsv``, and make builds the
-images in that order.
+Every test is a make job that depends on its image and shares the job slots
+with the builds. The 64-node image, the node libraries and the test cores are
+built first. The tests of the 64-node image then run beside the builds of the
+other images, and the other tests start once every image is built. The
+runner orders the tests longest first, with the build time of each image
+added to its longest test, and make builds the images in that order. The
+times come from the last run in the same log folder or, for a test without
+one, from ``dv/tests/durations.tsv``.
 
 Unit testbenches
 ================
@@ -818,7 +825,12 @@ reset and held its own value, the check failed and listed that bit alone.
    * - The four spare enables of every ``mem_repair``
      - 128
 
-The last runs, on this version's RTL, on two cores of a shared machine, gave:
+The last runs were made on two cores of a shared machine, on RTL from before
+the head and tail units moved into ``enf_head`` and before the node was split
+into its always-on part, isolation and partition. They have not been repeated
+since, so the flop paths that ``dv/gates/enf_gates_ring.py`` takes from the
+present hierarchy, with the router under ``enf_node_aon``, have not yet been
+tried on a netlist. Those runs gave:
 
 .. list-table::
    :header-rows: 1
@@ -849,12 +861,19 @@ Coverage
 ========
 
 ``make coverage`` measures line and branch coverage of the shipped RTL and
-checks the cover properties of the bound checkers. It builds every image of
-the suite again in ``build/coverage`` with ``--coverage-line
---coverage-user``, the node libraries included, and runs every test of
-``dv/tests/suite.txt`` with its own plusargs. Each test writes its counters to
-a file of its own (``+verilator+coverage+file+``). The images of ``make test``
-are not touched, so the test step keeps its run time.
+checks the cover properties of the bound checkers. The counters come from
+``make test COVERAGE=1``, which builds every image of the suite with
+``--coverage-line --coverage-user``, the node libraries included, in
+``build/coverage`` and runs every test of ``dv/tests/suite.txt`` there with
+its own plusargs. Each test writes its counters to a file of its own
+(``+verilator+coverage+file+``), and the images of a plain ``make test`` in
+``build/sim`` are not touched. Once every test has ended, the closing line of
+the run is written to a stamp beside the files.
+
+``make coverage`` reports on these files when the stamp is newer than every
+source of the images and the suite. Otherwise it runs ``make test
+COVERAGE=1`` first, or fails when ``COVERAGE_RUN=0`` is given, as in CI. It
+also fails when the closing line shows a failed test.
 
 ``dv/coverage/report.py`` checks that every test wrote a file of the expected
 form, merges the files with ``verilator_coverage --write`` and reads the
@@ -883,10 +902,11 @@ can reach it or when it serves a test build only. The report fails when an
 excluded line or branch is covered and when an exclusion matches no coverage
 point, so the list has to follow the RTL.
 
-The same file lists the cover properties that no test hits yet, each with its
-reason. Each is a known issue in the README. The report prints them as not hit
-and does not fail on them, and fails when a listed property is hit or is no
-cover property of the checkers, so the list has to follow the tests.
+The same file can list cover properties that no test hits yet, each with its
+reason and as a known issue in the README. None is listed in this release.
+The report prints a listed property as not hit and does not fail on it, and
+fails when a listed property is hit or is no cover property of the checkers,
+so the list has to follow the tests.
 
 Node library
 ------------
@@ -900,36 +920,10 @@ not hold exactly one such delete, or still holds it afterwards.
 Figures
 -------
 
-The last full run of ``make coverage``, inside ``.ci/run`` on an 8-core machine,
-merged the files of all 133 tests of the suite.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 25 45
-
-   * - Figure
-     - Required
-     - Measured
-   * - Lines of ``rtl/*.sv``
-     - at least 90 %
-     - 99.68 % (4,037 of 4,050), 2 lines excluded
-   * - Branches of ``rtl/*.sv``
-     - at least 90 %
-     - 98.73 % (1,707 of 1,729)
-   * - Cover properties hit
-     - all 88
-     - 87 of 89, the other two listed as not hit
-
-The run counted ``c_wait`` of the fuse load, a read that waits for the fuse
-controller, which has since been proved unreachable (see Formal proofs) and
-replaced by the assertion ``a_read_never_waits``. That leaves 88 cover
-properties, and the run has not been repeated since.
-
-That run took 1,513 s for the coverage step, against 944 s for lint, elab and
-test in the same ``.ci/run``, so coverage costs about one and a half times the
-test step. An earlier run showed a case default of ``enf_ingress_frame.sv``
-covered, most likely by the random initial state before the first reset, so
-its exclusion was removed.
+The report ends with one line of figures: the share of lines and of branches
+covered, the cover properties hit and those listed as not hit, and the count
+of excluded lines. ``.ci/run`` repeats that line as its last. The figures of
+the last recorded run are given in the README with ``make coverage``.
 
 Cover properties
 ----------------
@@ -1303,6 +1297,183 @@ checker declares.
      - The TAP controller reaches Update-IR.
      - TAP bridge and AXI4-Stream port
 
+Runs of this release
+====================
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs the checks of every landing and of the release. It starts
+one make with a job slot for each core and runs the six stages below as its
+sub-makes, so that their builds, tests, proofs and mutant rows share those
+slots. Verilator takes half the cores, but at least one thread and at most
+four, for one slot. Before the stages, ``.ci/run`` checks that Verilator,
+``verilator_coverage``, slang, Yosys, SymbiYosys, eqy, Python 3, make and g++
+are on the path and fails without running anything when one is missing. It
+installs the zlib headers and ``python3-venv`` when they are absent. A stage
+that fails or never ends fails the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Stage
+     - Command
+     - Content
+   * - lint
+     - ``make lint``
+     - Verilator ``-Wall`` and slang ``-Werror`` on the four shipped builds.
+       Verilator reads the default build through elaboration at 64 nodes and
+       makes every check on it at eight nodes. ``lint-header`` compares
+       ``include/enf_regs.h`` with the register tables of Enif-PSN interface
+       specification, and ``lint-review`` checks the names in the design
+       review tables against the test lists and the formal sets.
+   * - elab
+     - ``make elab``
+     - Yosys reads each shipped build, the default one at eight nodes, and
+       fails on a latch, a combinational loop, or an undriven or multiply
+       driven net.
+   * - test
+     - ``make test COVERAGE=1``
+     - Every test of ``dv/tests/suite.txt`` once, on the images built with
+       coverage, with a limit of 3,600 s for each test.
+   * - formal
+     - ``make formal``
+     - Every task of the nine property sets in ``dv/formal``, with a limit
+       of 600 s for each task.
+   * - mutants
+     - ``make mutants``
+     - Every row of ``dv/mutants/mutants.tsv`` against the test that the row
+       names.
+   * - coverage
+     - ``make coverage COVERAGE_RUN=0``
+     - The report on the coverage files of the test stage, once that stage
+       has ended.
+
+The suite runs once in CI, on the coverage images, and no image without
+coverage is built for the whole suite. Its time limit is twice that of a
+plain run, because the longest 64-node test came close to the plain limit
+with coverage on a loaded machine. The test marked ``known`` in the suite
+(``top_ports_random_seed5``) is run and reported, but counts neither as passed
+nor as failed. The coverage stage never runs the
+suite itself, so it fails when the files of the test stage are missing or
+older than a source of the images, or when a test of that run failed.
+
+The mutant stage builds the images of the tests that its rows name in
+``build/sim``, without coverage, and runs each of those tests on the
+unchanged RTL first. The stage fails when one of them does not pass there.
+Each row is then applied to a copy of the RTL, the test's image is rebuilt
+from the unchanged one, and the test must fail. A row whose fault survives
+fails the stage unless it is waived with its reason, or marked equivalent and
+proved so again by eqy.
+
+At its end ``.ci/run`` prints the time and the CPU time of every stage, every
+failed test, mutant row, proof and check, the closing line of the suite and
+the line of coverage figures.
+
+Outside CI
+----------
+
+The following make targets are part of the release but are run by hand,
+because their run time does not fit beside the CI stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Command
+     - Content
+     - Reason
+   * - ``make targets``
+     - Target 2 from ``dv/tests/targets.txt``, with ``top_efficiency`` on the
+       default build at 64 nodes and ``top_efficiency_small`` on
+       ``top_small``, two at a time and with a limit of four hours for each.
+     - The 200 patterns of target 2 run for hours at 64 nodes (see
+       Targets).
+   * - ``make synth``
+     - The full-size default build through the synthesis step of the
+       OpenROAD flow for ASAP7, once for ``enf_node`` and once for the top
+       with the node as a black box. OpenSTA times the node alone and then
+       the top with a port model of the node in every ring position, at the
+       slow corner.
+     - The run time of synthesis and timing at 64 nodes.
+   * - ``make pnr``
+     - The layout pieces of ``syn/pnr.sh``, each a module of the design,
+       through the flow to its final report at the WC and BC corners. The
+       pieces are the head (``enf_head``) and, of the node, the always-on
+       part (``enf_node_aon``), the scan group (``enf_node_scan``), the MBIST
+       engine (``enf_mbist``), one BIRA lane of four (``enf_bira``) and the
+       store group (``enf_node_store``). ``PIECES`` selects some of them by
+       name (head, aon, scan, mbist, bira and store).
+     - A piece can take hours on four cores.
+   * - ``make gates``
+     - ``gates-synth`` synthesizes the top flattened at one node,
+       ``gates-test`` runs ``top_unicast`` on that netlist in Verilator, and
+       ``gates-reset`` starts the netlist from unknown values in Icarus
+       Verilog and requires every control output to be known after reset.
+     - The run time of the flattened synthesis and of the netlist image.
+
+Each layout piece is first read alone by slang with every warning as an
+error. ``syn/pnr_report.sh`` then fails on a missing report or corner, an
+unrouted net, a design rule violation, or a failing setup or hold endpoint at
+either corner. The isolation of ``enf_node_iso`` and the wiring of
+``enf_node`` and ``enf_node_part`` belong to no piece, and the pieces are not
+assembled into a node or a ring.
+
+No test other than ``top_unicast`` runs at gate level. The bound checkers
+bind to modules that the flattened netlist no longer has, so the netlist
+image leaves them out, and the hop monitors stand on flops found by name. A
+test that forces the node enable vector fails on the netlist, because the
+force has nothing to act on there. The other top-level tests run on eight
+nodes or more, which a netlist of one node does not have.
+
+The 64-node ``top_efficiency`` was not run again on the RTL of this release.
+The last recorded runs of ``make synth`` and ``make gates`` were also made on
+earlier RTL, before the node was split into its always-on part, isolation
+and partition. The README gives the state of each layout piece of ``make
+pnr``.
+
+Printed figures
+---------------
+
+Measured figures are kept in the README beside the make target that prints
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Figure
+     - Printed by
+   * - Target 1, ingress to node k and status packet to egress
+     - ``make test`` (``top_latency``)
+   * - Target 2, payload fraction
+     - ``make targets`` (``top_efficiency``, ``top_efficiency_small``)
+   * - Target 3, repaired maps
+     - ``make test`` (``bira_target3``)
+   * - Target 4, load cycles
+     - ``make test`` (``fuse_target4``, ``top_fuse_target4``)
+   * - AXI4-Stream return rate, words in flight and held words
+     - ``make test``, in the logs of ``top_axis_throughput`` and
+       ``top_axis_throughput_64``
+   * - Tests passed and failed, and the known issues
+     - ``make test``
+   * - Lines, branches and cover properties
+     - ``make coverage``
+   * - Mutant verdicts
+     - ``make mutants``
+   * - Proof results
+     - ``make formal``
+   * - Cells, area and slack of the full-size build
+     - ``make synth``
+   * - Cells, area, slack at WC and BC, routed nets and design rule
+       violations of each piece
+     - ``make pnr``
+   * - Cells and area of the one-node netlist, its test and its reset check
+     - ``make gates-synth``, ``make gates-test`` and ``make gates-reset``
+   * - Time and CPU time of each CI stage
+     - ``.ci/run``
+
 Cover points and tests
 ======================
 
@@ -1374,8 +1545,8 @@ The findings of the design review keep their tests in the review tables.
      - in make test
    * - Target 2: 95 % payload efficiency
      - ``top_efficiency`` on 64 nodes and ``top_efficiency_small`` on eight
-       nodes. The payload fraction is 0.9984 on both, with the same word
-       counts.
+       nodes, which send the same words. Each prints the payload fraction
+       and fails below 95 %.
      - in make targets
    * - Target 3: 99 % of repairable maps repaired
      - ``bira_target3`` against the exhaustive allocator.
@@ -1667,8 +1838,9 @@ The findings of the design review keep their tests in the review tables.
      - ``model_selftest``.
      - in make test
    * - Order, ownership, progress and the router hop, proved
-     - Eight property sets on the synchronous FIFO, the repair command
+     - Nine property sets on the synchronous FIFO, the repair command
        queue, the ingress ownership and credits, the ring router, the
-       control-ring stop, the test scheduler, the TAP bridge FIFO and the
-       egress credit loop (see Formal proofs).
+       control-ring stop, the test scheduler, the TAP bridge FIFO, the
+       egress credit loop and the reads of the fuse load (see Formal
+       proofs).
      - in make formal
