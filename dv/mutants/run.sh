@@ -207,7 +207,8 @@ fi
 table=$(cd "$(dirname "$table")" && pwd)/$(basename "$table")
 mkdir -p "$work"
 
-# the baseline is the main build, whose images make test has already built
+# the baseline is the main build without coverage. make test COVERAGE=1 builds other images, so
+# in ci the images of the tests named here are built at this point
 tests=$(while IFS=$'\t' read -r id file line old new test status; do
   if [ "$id" != "id" ] && [ "$test" != "-" ] && [ -n "$test" ] && selected "$id"; then
     echo "$test"
