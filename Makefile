@@ -105,7 +105,8 @@ LINT_SLANG_TARGETS := $(addsuffix -slang,$(LINT_TARGETS))
 
 lint: $(LINT_TARGETS) lint-header lint-review
 
-# every row of the review table names a test of the suite or a formal set that exists and must pass
+# every row of the review table names a test of the suite or a formal set that exists and must pass,
+# and a test of make targets counts only beside one of those
 .PHONY: lint-review
 lint-review:
 	@$(PYTHON) dv/design_review_check.py --review doc/design_review.rst --suite $(SUITE) \

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Check that every test or proof named in the design review tables exists and must pass."""
+"""Check that every test or proof named in the design review tables exists and must pass, and that
+every row names one that ci runs."""
 
 import argparse
 import os
@@ -71,23 +72,30 @@ def main():
         names = NAME.findall(cell)
         if not names:
             problems.append(f"row {row_id}: names no test or proof")
+        in_ci = 0
         for name in names:
             if name in tests:
+                in_ci += 1
                 if tests[name] != "pass":
                     problems.append(f"row {row_id}: {name} has status {tests[name]} in {args.suite}")
             elif name in targets:
                 if targets[name] != "pass":
                     problems.append(f"row {row_id}: {name} has status {targets[name]} in {args.targets}")
-            elif name not in proofs:
+            elif name in proofs:
+                in_ci += 1
+            else:
                 problems.append(f"row {row_id}: {name} is no test of {args.suite} or {args.targets} "
                                 f"and no proof of {args.formal}")
+        # a target-2 run is outside ci, so it cannot be a row's only cover
+        if names and not in_ci:
+            problems.append(f"row {row_id}: names no test of {args.suite} and no proof of {args.formal}")
 
     for problem in problems:
         print(f"design review: {problem}")
     if problems:
         print(f"design review check FAILED, {len(problems)} problems")
         return 1
-    print(f"design review check: {len(rows)} rows, every named test or proof exists and must pass")
+    print(f"design review check: {len(rows)} rows, every named test or proof exists and must pass, each row names one that ci runs")
     return 0
 
 
