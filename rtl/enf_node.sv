@@ -123,7 +123,7 @@ module enf_node
       .node_regs_irq         (node_regs_irq)
   );
 
-  // partition outputs are held low while the partition is in reset
+  // isolation clamps, zero while partition_on is low
   enf_node_iso u_iso (
       .partition_on          (partition_on),
       .part_flags            (part_flags),

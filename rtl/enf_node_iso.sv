@@ -17,7 +17,7 @@ module enf_node_iso
     input logic                               part_repair_clear,
     input logic              [           2:0] part_sched_request,
 
-    // the same, held low while the partition is in reset
+    // the same, zero while partition_on is low
     output enf_part_flags_t                    gated_flags,
     output logic              [GroupCount-1:0] gated_groups,
     output logic              [ WordWidth-1:0] gated_return_mask,

@@ -107,7 +107,7 @@ module enf_node_part_status
     status_node_flags.mbist_fail = mbist_status.fail;
     status_node_flags.mbist_done = mbist_status.done;
     status_node_flags.mbist_busy = mbist_status.busy;
-    status_node_flags.fail_log_overflow  = scan_status_flags.fail_log_overflow ||
+    status_node_flags.fail_log_overflow = scan_status_flags.fail_log_overflow ||
         mbist_status.log_overflow != '0;
     status_node_flags.capture_overrun = scan_status_flags.capture_overrun;
     status_node_flags.unobserved_pattern = scan_status_flags.unobserved_pattern;
