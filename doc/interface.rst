@@ -2549,7 +2549,8 @@ same bit of its ``IRQ_ENABLE`` are both set, and it rises one cycle after the
 status bit. A node bit is set when the named status flag changes from 0 to 1
 or the named event occurs. A second refused configuration while
 ``config_error`` is already set therefore raises nothing. The partition flags
-drop during a power-off, so a power-up sets only bit 8 (``results_lost``).
+drop during a power-off, so a power cycle sets only bit 8 (``results_lost``),
+which rises with the power-off.
 
 .. list-table::
    :header-rows: 1
@@ -2905,6 +2906,16 @@ synchronized power is low, so it loses its configuration, scan results, MBIST
 state and result store, and its outputs are zero. The always-on part keeps the
 repair registers, fused bits, unrepairable flags, interrupt registers and
 ``results_lost``.
+
+The partition's scan chains, clock gate and memories share its supply, so
+``scan_si``, ``scan_en``, ``cg_en`` and the memory requests of node k leave the
+node without a clamp. Every other partition output passes a clamp into the
+always-on part, which holds it at zero from cycle e+1 of a power-off until the
+partition is available again. The power controller must therefore keep the
+partition supplied for at least four ``clk`` cycles after ``node_power_on[k]``
+falls, and must have the supply stable before it raises ``node_power_on[k]``.
+An output that floats before its clamp closes can set repair registers,
+unrepairable flags or interrupt bits.
 
 On power-on the partition reset releases later. The node is available for
 headers latched at edge e+5 or later and unavailable for those latched at edge
