@@ -2608,7 +2608,8 @@ state.
 Update-DR of PACKET is ignored while the core is in reset and does not set the
 word-dropped bit. The ``tck`` side sees the end of a core reset through a
 two-flop synchronizer, so an Update-DR at one of the first three rising edges
-of ``tck`` after the core leaves reset is ignored in the same way. A word that
+of ``tck`` after the core leaves reset is ignored in the same way. A Capture-DR
+that leaves its state at one of those edges shows the core in reset. A word that
 finds the FIFO full is dropped and sets the word-dropped bit, which stays set
 until Test-Logic-Reset. A word whose Capture-DR loaded bit 0 with 1 is never
 dropped. The FIFO crosses into the core domain, where its words are offered to
@@ -2628,9 +2629,28 @@ periods after Update-DR. A ``tck`` edge inside that window can be sampled at
 either of the two ``clk`` edges around it, so no placement of the clock edges
 makes the cycle exact there. The fastest PACKET loop passes Capture-DR, 33
 Shift-DR states, Exit1-DR, Update-DR and Select-DR-Scan, which sets the word
-rate given in Ownership. Status bits that come from the core domain are
-synchronized and can lag by a few ``tck`` periods. Packets that the TAP bridge
-sends return on ``tp_out``.
+rate given in Ownership. Packets that the TAP bridge sends return on ``tp_out``.
+
+The read pointer changes at the ``clk`` edge at which a word transfers into the
+ingress and crosses into the ``tck`` domain through a two-flop synchronizer.
+The FIFO level is the write pointer less the synchronized read pointer, so a
+word counts from the ``tck`` edge that leaves its Update-DR until the ``tck``
+side has seen it taken. Capture-DR loads the level at the rising edge that
+leaves the state, edge c. Let edge R be the first ``tck`` edge whose first
+synchronizer flop samples the read pointer after a transfer. The level counts
+the word when R is edge c-1 or later, and not when R is edge c-2 or earlier.
+With the ``clk`` edge of the transfer clear of the setup and hold window of
+``tck`` edge c-2, the word is therefore counted exactly when it transferred
+after edge c-2, and a transfer inside that window can be counted or not. An
+Update-DR finds the FIFO full when the level, taken in the same way at its own
+edge, is 8. The full and empty bits of TAPSTATUS are set when the level that
+they are loaded with is 8 and 0. The level is 0 while the core is in reset, and
+after a TCK reset it counts only the words written after it.
+
+The level is never below the number of words that the FIFO holds at edge c, so
+a host that reads level L can push 8 - L words without a drop. The ownership
+bit comes from the core domain through a synchronizer and can lag by a few
+``tck`` periods.
 
 Errors
 ======
