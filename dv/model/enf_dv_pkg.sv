@@ -134,6 +134,7 @@ package enf_dv_pkg;
   `include "enf_fuse_model.svh"
   `include "enf_reg_model.svh"
   `include "enf_ref_model.svh"
+  `include "enf_tap_model.svh"
   `include "enf_scoreboard.svh"
 
 endpackage

@@ -456,6 +456,91 @@ module tb_model_selftest;
     return scoreboard.final_report();
   endfunction
 
+  // TAPSTATUS: tck edge k at 500 + 8000k ps, clk edge n at 500n ps, rst_n high at 100 ps, so
+  // clk edge 2 is at 1000 ps and tck edge k lies on clk edge 1 + 16k
+  function automatic longint tck_edge(input int k);
+    return 500 + 8000 * longint'(k);
+  endfunction
+
+  function automatic enf_tap_status_model tapstatus_model();
+    enf_tap_status_model status = new();
+    status.set_clock(0, 0, 500);
+    status.add_event(TAP_EVENT_CORE_HIGH, 100);
+    return status;
+  endfunction
+
+  function automatic bit tapstatus_verdict(input enf_tap_status_model status, input int read_id,
+                                           input int level, input bit dropped,
+                                           input bit core_reset = 1'b0);
+    logic [31:0] bits = {23'd0, 4'(level), 1'b0, dropped, level == 0, level == 8, core_reset};
+    status.shifted(read_id, bits, 32);
+    return status.verdicts.pop_back() == "";
+  endfunction
+
+  task automatic tapstatus_checks();
+    enf_tap_status_model status;
+    int reads[$];
+
+    // three words pushed at edges 5 to 7 and taken at clk edges 128 to 130, the middle one on
+    // tck edge 8
+    status = tapstatus_model();
+    for (int k = 0; k <= 11; k++) begin
+      status.add_event(TAP_EVENT_EDGE, tck_edge(k));
+      if (k >= 5 && k <= 7) status.add_event(TAP_EVENT_UPDATE, tck_edge(k));
+      if (k >= 10) reads.push_back(status.capture(tck_edge(k)));
+    end
+    for (int n = 128; n <= 130; n++) status.transfer(n);
+    status.evaluate(200000);
+    check(tapstatus_verdict(status, reads[0], 1, 0) && tapstatus_verdict(status, reads[0], 2, 0),
+          "tapstatus: both levels around a transfer on edge c-2 pass");
+    check(!tapstatus_verdict(status, reads[0], 0, 0) && !tapstatus_verdict(status, reads[0], 3, 0),
+          "tapstatus: levels off by one around edge c-2 fail");
+    check(tapstatus_verdict(status, reads[1], 0, 0) && !tapstatus_verdict(status, reads[1], 1, 0),
+          "tapstatus: words taken before edge c-2 are not counted");
+    check(!tapstatus_verdict(status, reads[1], 0, 1), "tapstatus: wrong word-dropped bit");
+    check(!tapstatus_verdict(status, reads[1], 0, 0, 1), "tapstatus: wrong core-in-reset bit");
+    check(status.reads_exact == 4 && status.reads_either == 4, "tapstatus: read counts");
+
+    // Update-DR at edge 2 is in the core reset, at edge 3 either, at edge 4 out of it
+    reads.delete();
+    status = tapstatus_model();
+    for (int k = 0; k <= 6; k++) begin
+      status.add_event(TAP_EVENT_EDGE, tck_edge(k));
+      if (k == 1 || k == 6) reads.push_back(status.capture(tck_edge(k)));
+      if (k == 2 || k == 4) status.add_event(TAP_EVENT_UPDATE, tck_edge(k));
+    end
+    status.evaluate(200000);
+    check(tapstatus_verdict(status, reads[0], 0, 0, 1), "tapstatus: core in reset after rst_n");
+    check(!tapstatus_verdict(status, reads[0], 0, 0), "tapstatus: core out of reset too early");
+    check(tapstatus_verdict(status, reads[1], 1, 0) && !tapstatus_verdict(status, reads[1], 2, 0) &&
+          status.ignored_updates == 1, "tapstatus: Update-DR at edge 2 ignored, at edge 4 taken");
+    status = tapstatus_model();
+    for (int k = 0; k <= 6; k++) begin
+      status.add_event(TAP_EVENT_EDGE, tck_edge(k));
+      if (k == 3) status.add_event(TAP_EVENT_UPDATE, tck_edge(k));
+      if (k == 6) reads[0] = status.capture(tck_edge(k));
+    end
+    status.evaluate(200000);
+    check(tapstatus_verdict(status, reads[0], 0, 0) && tapstatus_verdict(status, reads[0], 1, 0) &&
+          status.reads_unknown == 2, "tapstatus: level not compared after an Update-DR at edge 3");
+
+    // a ninth word is dropped, and Test-Logic-Reset empties the FIFO and clears the bit
+    status = tapstatus_model();
+    for (int k = 0; k <= 20; k++) begin
+      status.add_event(TAP_EVENT_EDGE, tck_edge(k));
+      if (k >= 5 && k <= 13) status.add_event(TAP_EVENT_UPDATE, tck_edge(k));
+      if (k == 15) reads[0] = status.capture(tck_edge(k));
+      if (k == 16) status.add_event(TAP_EVENT_TAP_RESET, tck_edge(k));
+      if (k == 20) reads[1] = status.capture(tck_edge(k));
+    end
+    status.transfer(16 * 17 + 5);
+    status.evaluate(400000);
+    check(tapstatus_verdict(status, reads[0], 8, 1) && !tapstatus_verdict(status, reads[0], 8, 0) &&
+          !tapstatus_verdict(status, reads[0], 7, 1), "tapstatus: full with a dropped word");
+    check(tapstatus_verdict(status, reads[1], 0, 0) && !tapstatus_verdict(status, reads[1], 0, 1) &&
+          status.orphan_transfers == 1, "tapstatus: empty after Test-Logic-Reset");
+  endtask
+
   initial begin
     failures = 0;
     checks   = 0;
@@ -487,6 +572,8 @@ module tb_model_selftest;
     $display("-- bad header with and without an idle cycle after it");
     check(discard_run(1'b1), "discard ends at the idle cycle");
     check(discard_run(1'b0), "discard swallows the next packet");
+    $display("-- TAPSTATUS level rule");
+    tapstatus_checks();
     $display("-- generator smoke runs");
     check(smoke_run(8, 1, 1'b1), "positive stream on 8 nodes");
     check(smoke_run(8, 2, 1'b0), "mixed stream on 8 nodes");

@@ -15,6 +15,8 @@ class enf_env;
   bit               enable_bira;
   enf_apb_driver    apb;
   enf_tap_driver    tap;
+  enf_tap_monitor   tap_monitor;
+  enf_tap_status_model tap_status;
   enf_axis_driver   axis_in;
   enf_axis_monitor  axis_out;
   enf_fuse_model    fuse;
@@ -50,6 +52,8 @@ class enf_env;
     this.enable_bira = enable_bira;
     apb = new(apb_vif, node_count);
     tap = new(tap_vif);
+    tap_status = new();
+    tap_monitor = new(tap_vif, vif, tap_status);
     axis_in = new(axis_vif);
     axis_out = new(axis_vif);
     fuse = new(node_count, enable_bira);
@@ -135,6 +139,8 @@ class enf_env;
     edge_reference_time = $time - 1;
     @(posedge vif.clk);
     clock_period = $time - edge_reference_time;
+    tap_status.set_clock(longint'(edge_reference), longint'(edge_reference_time),
+                         longint'(clock_period));
   endtask
 
   // the Update-DR edge placed among the clk edges
@@ -172,8 +178,16 @@ class enf_env;
         end
         model.foreign_input(transfer_edge, tap.sent_data.pop_front(), tap.sent_last.pop_front(),
                             SRC_TAP);
+        tap_status.transfer(transfer_edge);
         tap_remaining--;
         tap_fed++;
+      end
+
+      // TAPSTATUS reads, once every transfer before their Capture-DR has been seen
+      if (clock_period != 0) tap_status.evaluate(longint'($time) - 8 * longint'(clock_period));
+      while (tap_status.verdicts.size() != 0) begin
+        string problems = tap_status.verdicts.pop_front();
+        check(problems == "", problems);
       end
     end
   endtask
@@ -268,6 +282,7 @@ class enf_env;
       axis_out.run();
       axis_feed();
       tap_feed();
+      tap_monitor.run();
       apb_watch();
       clock_watch();
     join_none

@@ -64,6 +64,7 @@ virtual class enf_test;
          hop_words_checked,
          env.monitor.packets.size()
          ));
+    if (env.tap_status.reads_compared != 0) $display("%s", env.tap_status.summary());
     env.scoreboard.print_verdict = 1'b0;
     scoreboard_ok = env.scoreboard.final_report();
     if (own_checks == 0) begin
