@@ -184,6 +184,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_tap_pause tap_pause = new(env);
       return tap_pause;
     end
+    "top_tap_status": begin
+      enf_test_tap_status tap_status = new(env);
+      return tap_status;
+    end
     "top_mbist_repair": begin
       enf_test_mbist_repair mbist_repair = new(env);
       return mbist_repair;
