@@ -52,9 +52,31 @@ port refuses while no port owns the ring, on which the specification is
 silent. The first such word splits the model into both outcomes, and later
 words follow the outcome that survives. After a TCK reset the TAP bridge words
 are taken as they come until the next push, because one or two can still
-reach the ingress. The TAPSTATUS FIFO level is not predicted, because the
-specification lets the status bits from the core domain lag by an unstated
-number of ``tck`` periods.
+reach the ingress.
+
+Every TAPSTATUS read in the top-level testbench is compared by the TAPSTATUS
+model (``enf_tap_model.svh``). A monitor of the TAP pins follows the IEEE
+1149.1 state machine from ``tms``, ``trst_n`` and ``rst_n``, with the two edges
+held after ``trst_n``, and hands the model every ``tck`` edge, every Update-DR
+of PACKET, every Capture-DR of TAPSTATUS with the bits that the scan shifted
+out, and every reset of either domain. The words that the TAP bridge
+transferred come from node 0 three edges after their transfer, so the model
+walks both lists in time order eight ``clk`` periods behind the present. It
+counts a word from its Update-DR until it transferred before ``tck`` edge c-2
+of the Capture-DR, and a transfer at the time of edge c-2 allows both levels.
+An Update-DR is ignored in the core reset, drops its word when the level at its
+own edge is 8 and pushes it otherwise. The core reset is taken as certain for
+the first three ``tck`` edges from the rise of ``rst_n`` and as over from the
+fourth edge after ``clk`` edge 2, and either value is accepted between them. The
+level, the full and empty bits against the level read, the word-dropped bit,
+the core-in-reset bit and the reserved bits are compared, and a read fails on
+any value outside the rule. The ownership bit is not compared, because the
+specification lets it lag by a few ``tck`` periods. After an Update-DR whose
+outcome the rule leaves open, the level and the word-dropped bit are not
+compared until the next reset of either domain, and the count of such reads is
+printed with the test result. ``model_selftest`` applies the rule to hand-worked
+edges, where levels off by one, a wrong word-dropped bit and a wrong
+core-in-reset bit must fail.
 
 The memory model (``enf_mem_model.svh``)
 keeps its own copy of every memory with its faults and spare rows and columns,
@@ -1640,6 +1662,13 @@ The findings of the design review keep their tests in the review tables.
        FIFO covers), ``top_tap_pause`` (TAPSTATUS, BYPASS and IR scans and
        three TAP packets whose every word passes Pause-DR and Exit2-DR, inside
        the shift or after it, with ``tdo_en`` checked in every period),
+       ``top_tap_status`` (TAPSTATUS after every word of a fill to full and
+       a dropped ninth word, and in drains of 2 to 8 words that a cleared
+       ownership lock starts so that a chosen number of words transfer before
+       edge c-2 of the read, at TCK periods of 20 ns, 31.77 ns and 73.31 ns
+       at random phases and at 20.832 ns with its rising edges on rising and
+       on falling ``clk`` edges, where every level from 0 to 8, five reads
+       inside a drain and a transfer on edge c-2 must be seen),
        ``top_axis_throughput``, ``top_ports_lock`` (the ownership lock to
        each port and to none, and a lock moved away from an owner in
        mid-packet) and ``noaxis_ports`` (the build without the

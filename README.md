@@ -271,10 +271,14 @@ the configuration-commit change and on two cores of a shared machine, printed:
   the credit rule, and checks them under random traffic (`top_ports_random`). It accepts either
   outcome where the specification leaves one free: a test-port word that a lock to another port
   refuses while no port owns the ring, `axis_in_tready` in the grant cycle, and a credit
-  returned in the cycle before the ready decision. It does not compare the `TAPSTATUS` FIFO
-  level, and it places TAP words in a window of 3 to 4 core cycles after Update-DR, which is all
-  the specification gives. When a `CONTROL` or `RELEASE_TIME` write takes effect for ownership,
-  and whether an ingress-made trailer spends a credit, are taken from the model's reading of the
+  returned in the cycle before the ready decision. It compares every `TAPSTATUS` read except the
+  ownership bit, which the specification lets lag by a few `tck` periods. A TAP word with a bad
+  header that the ingress discards is not seen at node 0, so a `TAPSTATUS` read after one would
+  count it as still held, and no test reads `TAPSTATUS` after such a word. A Capture-DR of
+  `TAPSTATUS` comes at least 11 `tck` edges after an Update-DR of PACKET, because an IR scan
+  separates them, so a level that counted a new word only some edges after its Update-DR would
+  not be caught. When a `CONTROL` or `RELEASE_TIME` write takes effect for ownership, and
+  whether an ingress-made trailer spends a credit, are taken from the model's reading of the
   specification and are not stated there to the cycle.
 - The egress credit loop is proved with a one-stage ring only, and the return of every credit
   within `NODE_COUNT`+103 cycles is checked in simulation, not proved. The TAP bridge FIFO is
