@@ -77,21 +77,36 @@ Repair commands from CTRL packets and from ``COMMAND`` writes enter one queue
 of four in the model, in the cycle in which they reach the block's queue. That
 is the cycle after the edge that samples a CTRL trailer, and the cycle of the
 edge that completes a write, with the packet first. The model keeps the start
-and the end of every command as a window of cycles. A command that waits
-behind no running command starts nine cycles after the last grant. That cycle
-is exact when the model knows the grant cycle of every session ahead of the
-command, and is bounded once the test has seen the sessions end otherwise. A
-command behind a running one starts when that one has finished. A command runs
-for at least one control-ring round trip (``NODE_COUNT`` + 2 cycles), an
-analyze, also the one in a burn, for at least three cycles per node, a load for
-at least one read latency per word read, and a burn for at least one pulse and
-one low cycle per bit blown. The upper bound is that of an analyze of every
-node, plus the pulses and reads. An arriving command sees the level of its own
-cycle before any start, so it is dropped when four commands wait whose starts
-lie in that cycle or later. When a start window spans the arrival, the model
-leaves the overflow count open and says so in the log. The queue level and the
-busy bit of ``FUSE_STATUS`` are compared outside these windows, and the test
-closes every window when it reads the queue empty and no command running.
+and the end of every command as a window of cycles. A command that waits behind
+no running command starts nine cycles after the last grant. That cycle is exact
+when the model knows the grant cycle of every session ahead of the command, and
+is bounded once the test has seen the sessions end otherwise. A command behind
+a running one starts when that one has finished. A command runs for at least
+one control-ring round trip (``NODE_COUNT`` + 2 cycles). An analyze reads the
+four words of every memory of every powered node, at one access every other
+cycle at most, and needs the answer of its last read, so it runs for at least
+2 × (128 × P − 1) + ``NODE_COUNT`` + 2 cycles with P nodes powered. Nodes that
+are off are not counted, because the specification leaves open whether the rest
+of a node is read after its first error. A burn that ``header_error`` does not
+refuse runs for that plus at least one pulse and one low cycle per bit that it
+pulses, up to the word that fails its read-back, one read latency less one
+cycle per read-back, because the strobe can fall in the low cycle after a
+pulse, and one read latency per word that the walk after it reads. A load runs
+for at least one read latency per word read. The upper bound is that of an
+analyze of every node, plus the pulses and reads. The specification gives no
+command a length to the cycle. It leaves open the cycle of a command's first
+control-ring access after its start, the cycle of the done pulse after the last
+answer, when a load reads the next word after an answer, and the gaps around
+the pulses and read-backs of a burn. The end of every command therefore stays a
+window. An arriving command sees the level of its own cycle before any start,
+so it is dropped when four commands wait whose starts lie in that cycle or
+later. When a start window spans the arrival, the model leaves the overflow
+count open and says so in the log. The queue level and the busy bit of
+``FUSE_STATUS`` are compared outside these windows. The test closes every
+window when it reads the queue empty and no command running, and it fails when
+that read comes before the earliest end of an analyze or a burn. The bound of a
+load is not held to this check, because it counts every record word of a block
+with its done bit, and the loader stops reading a block at a slot mask of zero.
 
 The effects of the commands on the repair state are applied in queue order once
 the sessions that were open when the first of them found the queue empty and no

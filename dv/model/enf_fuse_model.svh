@@ -256,8 +256,18 @@ class enf_command_timing;
     return spans.size() - 1;
   endfunction
 
-  // the test saw no command waiting or running in this cycle
+  // The test saw no command waiting or running in this cycle. Only the analyze and the burn are
+  // held to their earliest end here, because the load's bound counts every record word of a done
+  // block, which the loader need not read.
   function void seen_idle(input longint cycle);
+    foreach (spans[i]) begin
+      if (spans[i].code inside {CTRL_REPAIR_ANALYZE, CTRL_REPAIR_BURN} &&
+          spans[i].arrival < cycle && spans[i].end_min > cycle) begin
+        $error("fuse model: command %0d that arrived in cycle %0d ended by cycle %0d, %s %0d",
+               spans[i].code, spans[i].arrival, cycle, "before its earliest end in cycle",
+               spans[i].end_min);
+      end
+    end
     if (cycle > idle_cycle) idle_cycle = cycle;
     apply_idle();
   endfunction
@@ -391,6 +401,7 @@ class enf_fuse_model;
 
   // command queue, with the sessions whose grant the waiting commands wait out
   localparam int unsigned QueueDepth = 4;
+  localparam int unsigned AnalyzeReads = 4 * MemPerNode;
   localparam longint Never = 64'h3FFF_FFFF_FFFF_FFFF;
   int unsigned     waiting[$];
   int              waiting_span[$];
@@ -405,7 +416,9 @@ class enf_fuse_model;
   int unsigned     read_latency_min;
   int unsigned     command_pulses;
   int unsigned     command_reads;
+  int unsigned     command_readbacks;
   bit              overflow_unsure;
+  bit              burn_refused;
   int unsigned     done_events;
   int unsigned     error_events;
   logic [MaxNodeCount-1:0] refused;
@@ -609,6 +622,7 @@ class enf_fuse_model;
     last_burned.delete();
 
     // refused while header_error is set, even with nothing to burn, so burn_done stays clear
+    burn_refused = header_error;
     if (header_error) return;
     if (records.size() == 0) begin
       burn_done = 1'b1;
@@ -619,12 +633,11 @@ class enf_fuse_model;
       no_space = 1'b1;
       return;
     end
-    foreach (block[i]) command_pulses += $countones(block[i]);
-    command_pulses++;
-    command_reads += 2 * block.size() + 2;
     foreach (block[i]) begin
       logic [WordWidth-1:0] blown = words[base+i] | (block[i] & ~stuck[base+i]);
       words[base+i] = blown;
+      command_pulses += $countones(block[i]);
+      command_readbacks++;
       if (blown != block[i]) begin
         failed = 1'b1;
         break;
@@ -633,8 +646,13 @@ class enf_fuse_model;
     if (!failed) begin
       logic [WordWidth-1:0] intended = block[0] | 32'h8000_0000;
       words[base] = words[base] | (intended & ~stuck[base]);
+      command_pulses++;
+      command_readbacks++;
       if (words[base] != intended) failed = 1'b1;
     end
+
+    // the walk after the programming reads the records only of a block with its done bit
+    command_reads += failed ? 1 : block.size();
     end_word = walk_burned(words, base);
     blocks_burned++;
     if (failed) begin
@@ -703,6 +721,7 @@ class enf_fuse_model;
     node_error_unsure = 1'b0;
     command_pulses = 0;
     command_reads = 0;
+    command_readbacks = 0;
     case (code)
       CTRL_REPAIR_ANALYZE, CTRL_REPAIR_BURN, CTRL_LOAD_BIRA: begin
         if (!enable_bira) begin
@@ -821,30 +840,49 @@ class enf_fuse_model;
     return 1'b1;
   endfunction
 
-  // A command runs for at least one control-ring round trip, and an analyze, also in a burn,
-  // reads every node at one access every other cycle. The pulses and reads of the eFuse macro
-  // add their own cycles, and the upper bound covers an analyze of every node.
+  // A command runs for at least one control-ring round trip. The pulses and reads of the eFuse
+  // macro add their own cycles, and the upper bound covers an analyze of every node.
   function longint shortest_command(input int unsigned code);
     if (!enable_bira && code != CTRL_LOAD_FUSE) return 1;
     if (code == CTRL_REPAIR_ANALYZE || code == CTRL_REPAIR_BURN) return 3 * longint'(node_count);
     return longint'(node_count) + 2;
   endfunction
 
+  // An analyze reads the two result store words and the two repair words of every memory of
+  // every node, at most one access every other cycle from its start, and needs the answer of its
+  // last read. Nodes that are off are left out, because whether the rest of a node is read after
+  // its first error is open. The burn programs nothing before its analyze has ended.
+  function longint analyze_cycles();
+    longint reads = 0;
+    for (int unsigned k = 0; k < node_count; k++) begin
+      if (powered[k]) reads += AnalyzeReads;
+    end
+    if (reads == 0) return longint'(node_count) + 2;
+    return 2 * (reads - 1) + longint'(node_count) + 2;
+  endfunction
+
+  // A read-back can be strobed in the low cycle after the word's last pulse, so only the rest of
+  // its latency counts.
   function longint shortest_run(input int unsigned code);
     longint cycles = shortest_command(code);
     longint width = pulse_width == 0 ? 1 : longint'(pulse_width);
     longint fuse_cycles = longint'(command_pulses) * (width + 1) +
+        longint'(command_readbacks) * (longint'(read_latency_min) - 1) +
         longint'(command_reads) * longint'(read_latency_min);
-    if (code == CTRL_LOAD_FUSE || code == CTRL_REPAIR_BURN) begin
-      if (fuse_cycles > cycles) cycles = fuse_cycles;
-    end
+    if (!enable_bira && code != CTRL_LOAD_FUSE) return cycles;
+    case (code)
+      CTRL_REPAIR_ANALYZE: cycles = analyze_cycles();
+      CTRL_REPAIR_BURN: if (!burn_refused) cycles = analyze_cycles() + fuse_cycles;
+      CTRL_LOAD_FUSE: if (fuse_cycles > cycles) cycles = fuse_cycles;
+      default: ;
+    endcase
     return cycles;
   endfunction
 
   function longint longest_run(input int unsigned code);
     longint width = pulse_width == 0 ? 1 : longint'(pulse_width);
     return 300 * longint'(node_count) + 6000 + longint'(command_pulses) * (width + 16) +
-        longint'(command_reads) * 26;
+        longint'(command_reads + command_readbacks) * 26;
   endfunction
 
   // Cycle windows of every command. A command behind a running one starts once it has finished,
