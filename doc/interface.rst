@@ -2750,9 +2750,13 @@ actions and stopped sessions record a command error code on page 4, count in
 the node's command error count and raise node interrupt bit 7.
 
 When several refusal conditions hold for one MBIST packet, the lowest code is
-recorded. The order for actions is given in REPAIR actions. Every command error
-of a cycle is counted. When a cycle has more than one, the last code is that of
-the action refusal, else that of the MBIST packet, else that of the stop. The
+recorded. The order for actions is given in REPAIR actions. A refused MBIST
+packet is recorded in the cycle in which its trailer is delivered, a refused
+action in the cycle after its request reaches the node, and a stopped session
+in cycle t+1 of its stop (see Test scheduler). An action refused in cycle t
+therefore meets the stop of a session whose engine first sees a disable in
+cycle t. Every command error of a cycle is counted. When a cycle has more
+than one, the last code is that of the action refusal, else that of the MBIST packet, else that of the stop. The
 errors of one cycle give one event for node interrupt bit 7, one cycle later.
 The last code and the count are cleared only by a core reset or a partition
 reset, and REPAIR action 3 leaves them.
