@@ -13,13 +13,23 @@ with one register per hop and leave at the tail. Packets that carry the return
 flag go out through the egress. The ring never stalls, so a tester can drive
 the test port at full rate.
 
-Each node serves one partition. Its router, its control-ring stop and its
-repair registers are always on. Its scan host, capture controller, response
-comparator, MBIST engine with four lanes and the BIRA of each lane sit in the
-partition, which can be powered off. A second, narrower ring (the control ring)
-carries register accesses from the APB bridge and from the fuse and repair
-distributor to the nodes. A test scheduler at the head grants memory test
-sessions within a chip-wide cap.
+Each node (``enf_node``) serves one partition and has three parts. The
+always-on part (``enf_node_aon``) contains the router with its bypass, the
+control-ring stop, the always-on node registers, the repair registers with
+their fused bits and unrepairable flags, the status pages and the interrupts.
+The partition (``enf_node_part``) can be powered off. It contains the node
+configuration and the scan host with its capture controller, response
+comparator and fail log (``enf_node_scan``), the MBIST engine with four lanes
+(``enf_mbist``), the BIRA of each lane (``enf_bira``), and the repair actions,
+the result store and the partition's words of the status pages
+(``enf_node_store`` with ``enf_node_part_status``). The isolation
+(``enf_node_iso``) holds every signal from the partition to the always-on
+part, and the node's scheduler request, at zero while the partition is in
+reset.
+
+A second, narrower ring (the control ring) carries register accesses from the
+APB bridge and from the fuse and repair distributor to the nodes. A test
+scheduler at the head grants memory test sessions within a chip-wide cap.
 
 Scan chains, partition clock gates, SRAMs with their spare rows and columns and
 the eFuse macro are testbench models. This specification gives the timing that
@@ -2539,7 +2549,8 @@ same bit of its ``IRQ_ENABLE`` are both set, and it rises one cycle after the
 status bit. A node bit is set when the named status flag changes from 0 to 1
 or the named event occurs. A second refused configuration while
 ``config_error`` is already set therefore raises nothing. The partition flags
-drop during a power-off, so a power-up sets only bit 8 (``results_lost``).
+drop during a power-off, so a power cycle sets only bit 8 (``results_lost``),
+which rises with the power-off.
 
 .. list-table::
    :header-rows: 1
@@ -2608,7 +2619,8 @@ state.
 Update-DR of PACKET is ignored while the core is in reset and does not set the
 word-dropped bit. The ``tck`` side sees the end of a core reset through a
 two-flop synchronizer, so an Update-DR at one of the first three rising edges
-of ``tck`` after the core leaves reset is ignored in the same way. A word that
+of ``tck`` after the core leaves reset is ignored in the same way. A Capture-DR
+that leaves its state at one of those edges shows the core in reset. A word that
 finds the FIFO full is dropped and sets the word-dropped bit, which stays set
 until Test-Logic-Reset. A word whose Capture-DR loaded bit 0 with 1 is never
 dropped. The FIFO crosses into the core domain, where its words are offered to
@@ -2628,9 +2640,28 @@ periods after Update-DR. A ``tck`` edge inside that window can be sampled at
 either of the two ``clk`` edges around it, so no placement of the clock edges
 makes the cycle exact there. The fastest PACKET loop passes Capture-DR, 33
 Shift-DR states, Exit1-DR, Update-DR and Select-DR-Scan, which sets the word
-rate given in Ownership. Status bits that come from the core domain are
-synchronized and can lag by a few ``tck`` periods. Packets that the TAP bridge
-sends return on ``tp_out``.
+rate given in Ownership. Packets that the TAP bridge sends return on ``tp_out``.
+
+The read pointer changes at the ``clk`` edge at which a word transfers into the
+ingress and crosses into the ``tck`` domain through a two-flop synchronizer.
+The FIFO level is the write pointer less the synchronized read pointer, so a
+word counts from the ``tck`` edge that leaves its Update-DR until the ``tck``
+side has seen it taken. Capture-DR loads the level at the rising edge that
+leaves the state, edge c. Let edge R be the first ``tck`` edge whose first
+synchronizer flop samples the read pointer after a transfer. The level counts
+the word when R is edge c-1 or later, and not when R is edge c-2 or earlier.
+With the ``clk`` edge of the transfer clear of the setup and hold window of
+``tck`` edge c-2, the word is therefore counted exactly when it transferred
+after edge c-2, and a transfer inside that window can be counted or not. An
+Update-DR finds the FIFO full when the level, taken in the same way at its own
+edge, is 8. The full and empty bits of TAPSTATUS are set when the level that
+they are loaded with is 8 and 0. The level is 0 while the core is in reset, and
+after a TCK reset it counts only the words written after it.
+
+The level is never below the number of words that the FIFO holds at edge c, so
+a host that reads level L can push 8 - L words without a drop. The ownership
+bit comes from the core domain through a synchronizer and can lag by a few
+``tck`` periods.
 
 Errors
 ======
@@ -2719,9 +2750,13 @@ actions and stopped sessions record a command error code on page 4, count in
 the node's command error count and raise node interrupt bit 7.
 
 When several refusal conditions hold for one MBIST packet, the lowest code is
-recorded. The order for actions is given in REPAIR actions. Every command error
-of a cycle is counted. When a cycle has more than one, the last code is that of
-the action refusal, else that of the MBIST packet, else that of the stop. The
+recorded. The order for actions is given in REPAIR actions. A refused MBIST
+packet is recorded in the cycle in which its trailer is delivered, a refused
+action in the cycle after its request reaches the node, and a stopped session
+in cycle t+1 of its stop (see Test scheduler). An action refused in cycle t
+therefore meets the stop of a session whose engine first sees a disable in
+cycle t. Every command error of a cycle is counted. When a cycle has more
+than one, the last code is that of the action refusal, else that of the MBIST packet, else that of the stop. The
 errors of one cycle give one event for node interrupt bit 7, one cycle later.
 The last code and the count are cleared only by a core reset or a partition
 reset, and REPAIR action 3 leaves them.
@@ -2895,6 +2930,16 @@ synchronized power is low, so it loses its configuration, scan results, MBIST
 state and result store, and its outputs are zero. The always-on part keeps the
 repair registers, fused bits, unrepairable flags, interrupt registers and
 ``results_lost``.
+
+The partition's scan chains, clock gate and memories share its supply, so
+``scan_si``, ``scan_en``, ``cg_en`` and the memory requests of node k leave the
+node without a clamp. Every other partition output passes a clamp into the
+always-on part, which holds it at zero from cycle e+1 of a power-off until the
+partition is available again. The power controller must therefore keep the
+partition supplied for at least four ``clk`` cycles after ``node_power_on[k]``
+falls, and must have the supply stable before it raises ``node_power_on[k]``.
+An output that floats before its clamp closes can set repair registers,
+unrepairable flags or interrupt bits.
 
 On power-on the partition reset releases later. The node is available for
 headers latched at edge e+5 or later and unavailable for those latched at edge
