@@ -2756,8 +2756,9 @@ action in the cycle after its request reaches the node, and a stopped session
 in cycle t+1 of its stop (see Test scheduler). An action refused in cycle t
 therefore meets the stop of a session whose engine first sees a disable in
 cycle t. Every command error of a cycle is counted. When a cycle has more
-than one, the last code is that of the action refusal, else that of the MBIST packet, else that of the stop. The
-errors of one cycle give one event for node interrupt bit 7, one cycle later.
+than one, the last code is that of the action refusal, else that of the MBIST
+packet, else that of the stop. The errors of one cycle give one event for node
+interrupt bit 7, one cycle later.
 The last code and the count are cleared only by a core reset or a partition
 reset, and REPAIR action 3 leaves them.
 
