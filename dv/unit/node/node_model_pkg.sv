@@ -20,6 +20,19 @@ package node_model_pkg;
 
   typedef logic [WordWidth-1:0] word_queue_t[$];
 
+  // command errors of one cycle set the last code in this order, the last one winning
+  typedef enum int {
+    ERROR_STOP,
+    ERROR_PACKET,
+    ERROR_ACTION
+  } error_kind_e;
+
+  typedef struct {
+    longint record;
+    longint request;
+    logic [3:0] code;
+  } action_error_t;
+
   int unsigned report_limit = ReportLimit;
 
   // scenario tally, checked at the end so that no scenario is skipped silently
@@ -47,6 +60,7 @@ package node_model_pkg;
   int unsigned mbist_stops;
   int unsigned actions_accepted;
   int unsigned actions_refused;
+  int unsigned refusals_deferred;
   int unsigned masked_words;
   int unsigned ignored_packets;
   int unsigned held_shifts;
@@ -777,6 +791,9 @@ package node_model_pkg;
     bit action_unsure;
     longint session_edge;
     longint stop_edge;
+    longint error_edge;
+    error_kind_e error_kind;
+    action_error_t action_errors[$];
 
     // set for a node whose memory tests the testbench checks itself
     bit mbist_unmodeled;
@@ -891,6 +908,9 @@ package node_model_pkg;
       action_unsure = 1'b0;
       session_edge = -1000;
       stop_edge = -1000;
+      error_edge = -1000;
+      error_kind = ERROR_STOP;
+      action_errors.delete();
       chains.forget();
       if (memories != null) memories.reset_partition();
     endfunction
@@ -923,11 +943,40 @@ package node_model_pkg;
       stream_error = 1'b1;
     endfunction
 
-    function void record_error(input int unsigned code, input longint now);
-      last_error = 4'(code);
+    function void record_error(input error_kind_e kind, input int unsigned code,
+                               input longint now);
+      if (trace) note($sformatf("command error %0d (%s) at %0d", code, kind.name(), now));
+      if (now != error_edge || kind >= error_kind) begin
+        last_error = 4'(code);
+        error_kind = kind;
+      end
+      error_edge = now;
       if (error_count < 255) error_count++;
       irq_event(7, now, IrqSettle);
       command_edge = now;
+    endfunction
+
+    // an action refused at edge t is recorded at edge t+1. a REPAIR trailer and an APB write
+    // refused at the same edge are recorded one edge apart, the packet's first.
+    function void refuse_action(input int unsigned code, input longint now);
+      action_error_t refusal;
+      refusal.record = now + 1;
+      refusal.request = now;
+      refusal.code = 4'(code);
+      foreach (action_errors[i]) begin
+        if (action_errors[i].request == now && action_errors[i].record >= refusal.record) begin
+          refusal.record = action_errors[i].record + 1;
+          refusals_deferred++;
+        end
+      end
+      action_errors.push_back(refusal);
+    endfunction
+
+    function void record_action_errors(input longint now);
+      while (action_errors.size() != 0 && action_errors[0].record <= now) begin
+        record_error(ERROR_ACTION, action_errors[0].code, now);
+        void'(action_errors.pop_front());
+      end
     endfunction
 
     // availability seen by the router for the word latched now
@@ -1732,7 +1781,7 @@ package node_model_pkg;
       else if (!mbist_legal(command_words)) code = 3;
       else if (now == action_edge + 1) code = 4;
       if (code != 0) begin
-        record_error(code, now);
+        record_error(ERROR_PACKET, code, now);
         mbist_refusals++;
         return;
       end
@@ -1784,7 +1833,7 @@ package node_model_pkg;
       else if (now == action_edge + 1) code = 4;
       else if (data[31:4] != '0 || data[3:0] > 4'd3) code = 6;
       if (code != 0) begin
-        record_error(code, now);
+        refuse_action(code, now);
         actions_refused++;
         return;
       end
@@ -1870,7 +1919,8 @@ package node_model_pkg;
     // one rising edge starts with the stop of a session and the power and enable inputs, so that
     // a CFG_COMMIT write of the edge can act before the word that the node latches
     function void begin_edge(input bit power_in, input bit enable_in, input longint now);
-      if (now == stop_edge && !partition_off) record_error(7, now);
+      record_action_errors(now);
+      if (now == stop_edge && !partition_off) record_error(ERROR_STOP, 7, now);
       sample(power_in, enable_in, now);
       if (memories == null) return;
 

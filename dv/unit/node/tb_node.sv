@@ -2605,9 +2605,9 @@ module tb_node;
         patterns_committed, patterns_failed, patterns_observed, fail_entries, captures,
         return_words, env_shifts, env_captures);
     $display(
-        "commands: %0d MBIST accepted, %0d refused, %0d stopped, %0d actions accepted, %0d refused, %0d scan packets ignored in a session",
+        "commands: %0d MBIST accepted, %0d refused, %0d stopped, %0d actions accepted, %0d refused (%0d recorded behind a refused REPAIR trailer), %0d scan packets ignored in a session",
         mbist_accepts, mbist_refusals, mbist_stops, actions_accepted, actions_refused,
-        ignored_packets);
+        refusals_deferred, ignored_packets);
     $display(
         "control ring: %0d reads, %0d writes, %0d broadcasts, %0d merges, %0d errors, %0d unanswered, %0d first accesses, %0d partition accesses at power-on (%0d answered)",
         ctrl_reads, ctrl_writes, ctrl_broadcasts, ctrl_merges, ctrl_errors, ctrl_unanswered,
