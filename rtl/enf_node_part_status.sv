@@ -34,22 +34,9 @@ module enf_node_part_status
     output logic            [WordWidth-1:0] status_regs_page_word
 );
 
-  localparam int unsigned NodePage = 0;
-  localparam int unsigned ScanPage = 1;
-  localparam int unsigned LogLowPage = 2;
-  localparam int unsigned LogHighPage = 3;
-  localparam int unsigned MbistPage = 4;
-  localparam int unsigned MemLogLowPage = 5;
-  localparam int unsigned MemLogHighPage = 6;
-  localparam int unsigned MaskPage = 7;
-  localparam int unsigned StorePage = 12;
-  localparam int unsigned StorePages = 4;
   localparam int unsigned ListWords = PatternListDepth / 2;
-  localparam int unsigned PageEntries = PageWords / 2;
 
-  typedef logic [PageWords-1:0][WordWidth-1:0] page_t;
-
-  page_t [PageCount-1:0] pages;
+  enf_status_page_t [PageCount-1:0] pages;
   logic [PageWidth-1:0] regs_select;
   logic [CfgStageIndexWidth-1:0] stage_index;
   logic [WordWidth-1:0] stage_word;
@@ -194,7 +181,7 @@ module enf_node_part_status
       cfg_regs_stage[stage_index] : '0;
 
   // read ports
-  assign regs_select = regs_status_word + 1'b1;
+  assign regs_select = register_page_select(regs_status_word);
 
   assign status_router_page_word = pages[router_status_page][router_status_select];
   assign status_regs_page_word = regs_status_stage ? stage_word :

@@ -2,6 +2,29 @@ package enf_node_pkg;
   import enf_pkg::*;
 
   localparam int unsigned PageCount = 16;
+
+  // status pages
+  localparam int unsigned NodePage = 0;
+  localparam int unsigned ScanPage = 1;
+  localparam int unsigned LogLowPage = 2;
+  localparam int unsigned LogHighPage = 3;
+  localparam int unsigned MbistPage = 4;
+  localparam int unsigned MemLogLowPage = 5;
+  localparam int unsigned MemLogHighPage = 6;
+  localparam int unsigned MaskPage = 7;
+  localparam int unsigned RepairPage = 8;
+  localparam int unsigned RepairPages = 4;
+  localparam int unsigned StorePage = 12;
+  localparam int unsigned StorePages = 4;
+  localparam int unsigned PageEntries = PageWords / 2;
+
+  typedef logic [PageWords-1:0][WordWidth-1:0] enf_status_page_t;
+
+  // word i of a register read is page word i+1
+  function automatic logic [PageWidth-1:0] register_page_select(input logic [PageWidth-1:0] word);
+    return word + 1'b1;
+  endfunction
+
   localparam int unsigned CfgStageWords = 3;
   localparam int unsigned CfgStageIndexWidth = 2;
 

@@ -35,17 +35,8 @@ module enf_node_status
     output logic [WordWidth-1:0] status_regs_page_word
 );
 
-  localparam int unsigned NodePage = 0;
-  localparam int unsigned MaskPage = 7;
-  localparam int unsigned RepairPage = 8;
-  localparam int unsigned StorePage = 12;
-  localparam int unsigned RepairPages = 4;
-  localparam int unsigned PageEntries = PageWords / 2;
-
-  typedef logic [PageWords-1:0][WordWidth-1:0] page_t;
-
   enf_node_status_t                  node_word;
-  page_t            [ PageCount-1:0] pages;
+  enf_status_page_t [ PageCount-1:0] pages;
   logic             [ PageWidth-1:0] regs_select;
   logic             [MemPerNode-1:0] unfused_mask;
   logic                              repair_pending;
@@ -115,7 +106,7 @@ module enf_node_status
   end
 
   // read ports, each merged with the partition word of the same page and word
-  assign regs_select = regs_status_word + 1'b1;
+  assign regs_select = register_page_select(regs_status_word);
 
   assign status_router_node_word = node_word;
   assign status_router_page_word = pages[router_status_page][router_status_select] |
