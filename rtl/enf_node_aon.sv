@@ -71,8 +71,6 @@ module enf_node_aon
   enf_irq_enable_write_t                   regs_irq_enable;
   enf_slot_merge_t                         regs_repair_merge;
   logic                                    regs_repair_clear_fused;
-  enf_store_entry_t      [ MemPerNode-1:0] store_repair_entries;
-  enf_bira_result_t      [  LaneCount-1:0] bira_repair_results;
   enf_repair_state_t     [ MemPerNode-1:0] repair_state;
   enf_node_irq_t                           flags_irq_level;
 
@@ -146,25 +144,7 @@ module enf_node_aon
       .regs_store_remove       (regs_store_remove)
   );
 
-  // repair registers, fused bits and unrepairable flags. they read only the slots of a store
-  // entry and the verdict of a bira result, so only those cross from the partition.
-  always_comb begin
-    for (int unsigned memory = 0; memory < MemPerNode; memory++) begin
-      store_repair_entries[memory]       = '0;
-      store_repair_entries[memory].slots = gated_store_slots[memory];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      bira_repair_results[lane]            = '0;
-      bira_repair_results[lane].valid      = gated_bira_verdict[lane].valid;
-      bira_repair_results[lane].memory     = gated_bira_verdict[lane].memory;
-      bira_repair_results[lane].failed     = gated_bira_verdict[lane].failed;
-      bira_repair_results[lane].repairable = gated_bira_verdict[lane].repairable;
-    end
-  end
-
+  // repair registers, fused bits and unrepairable flags
   enf_repair_regs #(
       .ENABLE_BIRA(ENABLE_BIRA)
   ) u_repair (
@@ -173,9 +153,9 @@ module enf_node_aon
       .regs_repair_merge      (regs_repair_merge),
       .regs_repair_clear_fused(regs_repair_clear_fused),
       .action_repair_soft     (gated_repair_soft),
-      .store_entries          (store_repair_entries),
+      .store_repair_slots     (gated_store_slots),
       .action_repair_clear    (gated_repair_clear),
-      .bira_store_result      (bira_repair_results),
+      .bira_repair_verdict    (gated_bira_verdict),
       .mem_repair             (mem_repair),
       .repair_state           (repair_state),
       .repair_unrepairable    (repair_unrepairable)

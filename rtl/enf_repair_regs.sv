@@ -1,6 +1,7 @@
 module enf_repair_regs
   import enf_pkg::*;
   import enf_bira_pkg::*;
+  import enf_node_pkg::*;
 #(
     parameter bit ENABLE_BIRA = 1'b1
 ) (
@@ -12,11 +13,11 @@ module enf_repair_regs
     input logic            regs_repair_clear_fused,
 
     // repair actions from the partition
-    input logic                              action_repair_soft,
-    input enf_store_entry_t [MemPerNode-1:0] store_entries,
-    input logic                              action_repair_clear,
+    input logic                             action_repair_soft,
+    input enf_repair_reg_t [MemPerNode-1:0] store_repair_slots,
+    input logic                             action_repair_clear,
 
-    input enf_bira_result_t [LaneCount-1:0] bira_store_result,
+    input enf_bira_verdict_t [LaneCount-1:0] bira_repair_verdict,
 
     output enf_repair_reg_t   [MemPerNode-1:0] mem_repair,
     output enf_repair_state_t [MemPerNode-1:0] repair_state,
@@ -60,9 +61,9 @@ module enf_repair_regs
 
       if (action_repair_soft && !unrepairable_q[memory]) begin
         for (int unsigned slot = 0; slot < RepairSlots; slot++) begin
-          if (slot_enable(store_entries[memory].slots, slot)) begin
+          if (slot_enable(store_repair_slots[memory], slot)) begin
             state_d[memory].slots = slot_write(state_d[memory].slots, slot, 1'b1,
-                                               slot_address(store_entries[memory].slots, slot));
+                                               slot_address(store_repair_slots[memory], slot));
             state_d[memory].fused[slot] = 1'b0;
           end
         end
@@ -85,9 +86,9 @@ module enf_repair_regs
   always_comb begin
     unrepairable_set = '0;
     for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-      if (bira_store_result[lane].valid && bira_store_result[lane].failed &&
-          !bira_store_result[lane].repairable) begin
-        unrepairable_set[bira_store_result[lane].memory] = 1'b1;
+      if (bira_repair_verdict[lane].valid && bira_repair_verdict[lane].failed &&
+          !bira_repair_verdict[lane].repairable) begin
+        unrepairable_set[bira_repair_verdict[lane].memory] = 1'b1;
       end
     end
   end

@@ -1,5 +1,6 @@
 module tb_bira_smoke;
   import enf_pkg::*;
+  import enf_node_pkg::enf_bira_verdict_t;
 
   localparam int unsigned HalfPeriod = 5;
   // a passing run takes about these cycles, the watchdog allows twice that
@@ -24,6 +25,7 @@ module tb_bira_smoke;
   enf_bira_result_t  [ LaneCount-1:1] injected;
   logic                               idle;
   enf_bira_result_t  [ LaneCount-1:0] results;
+  enf_bira_verdict_t [ LaneCount-1:0] result_verdicts;
 
   enf_slot_merge_t                    merge;
   logic                               clear_fused;
@@ -103,6 +105,16 @@ module tb_bira_smoke;
     end
   end
 
+  // the repair registers take the verdict fields of a result
+  always_comb begin
+    for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+      result_verdicts[lane].valid      = results[lane].valid;
+      result_verdicts[lane].memory     = results[lane].memory;
+      result_verdicts[lane].failed     = results[lane].failed;
+      result_verdicts[lane].repairable = results[lane].repairable;
+    end
+  end
+
   enf_result_store #(
       .ENABLE_BIRA(1'b1)
   ) u_store (
@@ -124,9 +136,9 @@ module tb_bira_smoke;
       .regs_repair_merge      (merge),
       .regs_repair_clear_fused(clear_fused),
       .action_repair_soft     (action_soft),
-      .store_entries          (store_entries),
+      .store_repair_slots     (store_pending),
       .action_repair_clear    (action_clear),
-      .bira_store_result      (results),
+      .bira_repair_verdict    (result_verdicts),
       .mem_repair             (mem_repair),
       .repair_state           (repair_state),
       .repair_unrepairable    (unrepairable)
@@ -177,9 +189,9 @@ module tb_bira_smoke;
       .regs_repair_merge      (merge),
       .regs_repair_clear_fused(clear_fused),
       .action_repair_soft     (1'b0),
-      .store_entries          ('0),
+      .store_repair_slots     ('0),
       .action_repair_clear    (action_clear),
-      .bira_store_result      (results),
+      .bira_repair_verdict    (result_verdicts),
       .mem_repair             (lean_mem_repair),
       .repair_state           (lean_state),
       .repair_unrepairable    (lean_unrepairable)
