@@ -1058,6 +1058,10 @@ checker declares.
      - ``c_header_at_power_on``
      - A header reaches a node within five edges of its synchronized power-on.
      - Bypass by power and by enable, access after power-on
+   * - ``enf_node_iso_checker``
+     - ``c_clamp_reopened_active``
+     - The isolation opens again after a power-off and then passes a partition output that is not zero.
+     - Partition access in each cycle after power-on
    * - ``enf_top_checker``
      - ``c_tp_word_first_cycle``
      - The test port offers a word at the first edge at which the ingress samples after a core reset (edge 7).
