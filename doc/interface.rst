@@ -25,7 +25,7 @@ the result store and the partition's words of the status pages
 (``enf_node_store`` with ``enf_node_part_status``). The isolation
 (``enf_node_iso``) holds every signal from the partition to the always-on
 part, and the node's scheduler request, at zero while the partition is in
-reset.
+reset and in the first cycle after its reset releases.
 
 A second, narrower ring (the control ring) carries register accesses from the
 APB bridge and from the fuse and repair distributor to the nodes. A test
