@@ -27,34 +27,39 @@ pattern, segments, capture and return mode.
 
 The model decides the owner of the data ring from the words that the three
 ports offer, by the fixed priority, the ownership lock and the release time. It
-drops and counts test-port words while another port owns the ring and predicts
-``axis_in_tready`` under the credit rule. A credit is spent for every returning
-AXI4-Stream word that enters the ring, including the trailer that the ingress
-makes when the stall limit closes such a packet, and is returned by every
-transfer on ``axis_out``. The credit of a pulse in cycle e is held from cycle
-e+1. A stall trailer that finds no credit waits for the first cycle that holds
-one, and ``axis_in_tready`` stays low until then. Every transfer that the TAP
-bridge and the AXI4-Stream port make into the ingress is checked against that
-decision, and the words on ``axis_out`` are predicted in order. A ``CONTROL``
-or ``RELEASE_TIME`` write that completes at edge w governs the words
-transferred from edge w+1. The idle cycles already counted stay, so a lower
-release time can end the ownership at once.
+drops and counts every test-port word that the ring does not take, while
+another port owns it and also while no port owns it and the lock refuses the
+test port. A word dropped at edge t shows in the counters and the last error
+from cycle t+1, so a controller frame word that transfers at edge t is filled
+without it. A port whose packet the ingress discards after an error keeps the
+ring until the discard ends, through any idle run. Only the stall limit ends
+such a discard early, without an error, and the release time counts from the
+cycle after the one that ends the discard or that the stall trailer takes. The
+model predicts ``axis_in_tready`` under the credit rule. A credit is spent for
+every returning AXI4-Stream word that enters the ring, including the trailer
+that the ingress makes when the stall limit closes such a packet, and is
+returned by every transfer on ``axis_out``. The credit of a pulse in cycle e is
+held from cycle e+1. A stall trailer that finds no credit waits for the first
+cycle that holds one, and ``axis_in_tready`` stays low until then. Every
+transfer that the TAP bridge and the AXI4-Stream port make into the ingress is
+checked against that decision, and the words on ``axis_out`` are predicted in
+order. A ``CONTROL`` or ``RELEASE_TIME`` write that completes at edge w governs
+the words transferred from edge w+1. The idle cycles already counted stay, so a
+lower release time can end the ownership at once.
 
 A TAP bridge word is placed by the Update-DR edge that pushed it. The first
 ``clk`` edge after that edge samples the new write pointer, and the word must
-transfer at the third edge after that one, or at the edge after the transfer
-of the word before it when that is later, whenever the ingress is ready for
-the TAP bridge. Only an Update-DR edge at the same time as a ``clk`` edge may
-be sampled by either of two edges, and the model then accepts both. The model
-accepts either outcome where the specification leaves it free: ``axis_in_tready``
-in the grant cycle, and the count of a test-port word that a lock to another
-port refuses while no port owns the ring, on which the specification is
-silent. The first such word splits the model into both outcomes, and later
-words follow the outcome that survives. After a TCK reset the TAP bridge words
-are taken as they come until the next push, because one or two can still
-reach the ingress. The TAPSTATUS FIFO level is not predicted, because the
-specification lets the status bits from the core domain lag by an unstated
-number of ``tck`` periods.
+transfer at the third edge after that one, or at the edge after the transfer of
+the word before it when that is later, whenever the ingress is ready for the
+TAP bridge. Only an Update-DR edge at the same time as a ``clk`` edge may be
+sampled by either of two edges, and the model then accepts both. The model also
+accepts either ``axis_in_tready`` in the grant cycle, which the specification
+leaves free. After a TCK reset the TAP bridge words are taken as they come
+until the next push, because one or two can still reach the ingress. The model
+learns of a TCK reset only from the trailer that the ingress makes for an
+aborted packet, so a reset while the ingress discards TAP bridge words, which
+releases the ring, is not predicted, and no test makes one. The TAPSTATUS FIFO level is not predicted, because the specification lets the
+status bits from the core domain lag by an unstated number of ``tck`` periods.
 
 The memory model (``enf_mem_model.svh``)
 keeps its own copy of every memory with its faults and spare rows and columns,
@@ -222,29 +227,36 @@ cycle. The test then holds the sink off for three times the stall limit plus
 ingress error and return every packet whole once the sink is ready.
 ``top_axis_throughput_64`` runs the same test on the 64-node build.
 
-``top_ports_random`` drives the three ports at once in rounds. Each round
-draws a release time, a lock to any port or none, a lock change in mid-traffic
-and its removal, gaps on the test port and the AXI4-Stream port, and a sink
-with random ready and long stalls. The TAP host sends two- and three-word
-packets at 50 MHz and keeps two words of room in the FIFO. Every round also
-writes ``RELEASE_TIME`` two to five times in mid-traffic. Every other round
-stops one returning AXI4-Stream packet after its first words for the whole
-stall limit and sends the rest from the cycle after the closure, with no gap,
-because the specification does not say whether a port that goes idle while its
-words are discarded keeps the ring. Every fourth round first spends all
-credits but one with the sink held off, so that the stall trailer of the next
-packet has to wait for a credit, and then offers more returning words than
-credits to a held sink. A round ends with a controller STATUS frame from the
-test port, which the scoreboard compares with the model, and the test ends
-with a comparison of the whole block and node state. It fails when the TAP
-bridge and the AXI4-Stream port never offer a header in the same cycle at a
-ring that either could take. It also counts the cases that the timing rules of
-the ports decide and fails when one of these counts is zero: a ``CONTROL`` or
-``RELEASE_TIME`` write whose effect edge, or the edge before it, has a grant
-or a release that the other setting would change, a TAP bridge word taken at
-the exact edge of its push, a stall trailer of a returning AXI4-Stream packet
-that spends a credit, one that waits for a credit, and a returning word whose
-ready decision falls in the cycle of a credit pulse with no credit held.
+``top_ports_random`` drives the three ports at once in rounds. Each round draws
+a release time, a lock to any port or none, a lock change in mid-traffic and
+its removal, gaps on the test port and the AXI4-Stream port, and a sink with
+random ready and long stalls. The TAP host sends two- and three-word packets at
+50 MHz and keeps two words of room in the FIFO. Every round also writes
+``RELEASE_TIME`` two to five times in mid-traffic. Every other round stops one
+returning AXI4-Stream packet after its first words for the whole stall limit
+and sends the rest from the cycle after the closure. In every fourth round the
+rest has one idle run of 45 to 400 cycles, longer than any release time the
+test writes and shorter than the stall limit, so the port must keep the ring
+through it. In the other rounds it has no gap. Every fourth round first spends
+all credits but one with the sink held off, so that the stall trailer of the
+next packet has to wait for a credit, and then offers more returning words than
+credits to a held sink. At the end of each round, with the ring free, a lock to
+AXI4-Stream refuses a short test-port packet, and a second one is dropped under
+the first words of a controller STATUS frame from AXI4-Stream. A round ends
+with a controller STATUS frame from the test port, which the scoreboard
+compares with the model, and the test ends with a comparison of the whole block
+and node state. It fails when the TAP bridge and the AXI4-Stream port never
+offer a header in the same cycle at a ring that either could take. It also
+counts the cases that the timing and ownership rules of the ports decide and
+fails when one of these counts is zero: a ``CONTROL`` or ``RELEASE_TIME`` write
+whose effect edge, or the edge before it, has a grant or a release that the
+other setting would change, a TAP bridge word taken at the exact edge of its
+push, a stall trailer of a returning AXI4-Stream packet that spends a credit,
+one that waits for a credit, a test-port word that the lock refuses at a ring
+with no owner, an idle cycle inside a discarded packet at or past the release
+time, a controller frame word whose value a test-port word dropped at its edge
+would change, and a returning word whose ready decision falls in the cycle of a
+credit pulse with no credit held.
 
 Targets
 =======
@@ -1578,12 +1590,11 @@ The findings of the design review keep their tests in the review tables.
        port, whose AXI4-Stream outputs must stay zero while TAP packets go to
        every destination).
      - in make test
-   * - Timing of the ownership settings, the TAP bridge words and the credits
+   * - Timing of the ownership settings, the TAP bridge words and the
+       credits, words refused by the lock, gaps in discarded packets and
+       frame words that meet a dropped word
      - ``top_ports_random`` on four seeds at eight nodes and one at 64, with
-       the counts of the cases each rule decided. Seed 5 is a known failure:
-       an AXI4-Stream controller frame takes the ownership error count in the
-       cycle of a dropped test-port word, for which the specification gives
-       no order.
+       the counts of the cases each rule decided.
      - in make test
    * - Register header
      - ``dv/enf_regs_check.py`` reads the register tables of Enif-PSN

@@ -56,8 +56,7 @@ typedef struct {
 
 typedef enum int {
   FORK_NONE,
-  FORK_AVAIL,
-  FORK_REFUSED_WORD
+  FORK_AVAIL
 } enf_fork_kind_e;
 
 // a register setting that takes effect at an edge
@@ -332,7 +331,6 @@ class enf_model_world;
   // decision of the cycle against the transfers the design made
   int credits;
   bit axis_waits;
-  int refused_choice;
   string port_mismatch;
 
   // ring word between the ingress and the nodes
@@ -349,6 +347,11 @@ class enf_model_world;
   bit ring_made;
   bit stall_trailer_waits;
   bit deferred_trailer;
+
+  // cases of the cycle that the ownership rules decided
+  bit refused_word;
+  bit discard_held;
+  bit frame_order;
 
   // egress
   bit egress_return;
@@ -425,7 +428,6 @@ class enf_model_world;
     error_total = 0;
     credits = EgressCredits;
     axis_waits = 1'b0;
-    refused_choice = -1;
     port_mismatch = "";
     stage = 0;
     ring_valid = 1'b0;
@@ -490,7 +492,6 @@ class enf_model_world;
     other.error_total = error_total;
     other.credits = credits;
     other.axis_waits = axis_waits;
-    other.refused_choice = refused_choice;
     other.port_mismatch = port_mismatch;
     other.stage = stage;
     other.ring_valid = ring_valid;
@@ -505,6 +506,9 @@ class enf_model_world;
     other.ring_made = ring_made;
     other.stall_trailer_waits = stall_trailer_waits;
     other.deferred_trailer = deferred_trailer;
+    other.refused_word = refused_word;
+    other.discard_held = discard_held;
+    other.frame_order = frame_order;
     other.egress_return = egress_return;
     other.egress_crc = egress_crc;
     other.egress_source = egress_source;
@@ -815,8 +819,7 @@ class enf_model_world;
 
   // whether the owner's idle cycle completes a given release time
   function bit releases_under(input enf_model_input_t in, input int unsigned release_time);
-    if (owner == OWNER_NONE || in_packet || in.other_valid) return 1'b0;
-    if (discarding && discard_source == SRC_TEST_PORT) return 1'b0;
+    if (owner == OWNER_NONE || in_packet || discarding || in.other_valid) return 1'b0;
     if (!owner_idle(in)) return 1'b0;
     return release_count + 1 >= (release_time == 0 ? 1 : release_time);
   endfunction
@@ -825,10 +828,7 @@ class enf_model_world;
     if (port_mismatch == "") port_mismatch = $sformatf("edge %0d: %s", cycle, text);
   endfunction
 
-  // Grant, release and ready from the specification, checked against the transfers the design
-  // made. A word offered while a lock to another port leaves the ring without owner is refused,
-  // and whether it counts as an ownership error is not given. The model follows both outcomes
-  // from the first such word and keeps the one chosen for every later word.
+  // grant, release and ready, checked against the transfers that the design made
   function void port_decision(input longint cycle, ref enf_model_input_t in);
     bit tap_seen = in.other_valid && in.other_source == SRC_TAP;
     bit axis_seen = in.other_valid && in.other_source == SRC_AXIS;
@@ -968,12 +968,8 @@ class enf_model_world;
   // ingress: port registers and check stage
   function void ingress(input longint cycle, input enf_model_input_t in);
     enf_owner_e owner_before;
-    int error;
-    bit valid;
-    bit last;
-    bit idle;
-    logic [WordWidth-1:0] data;
-    enf_source_e source;
+    bit dropped;
+    logic [WordWidth-1:0] frame_word;
     ring_valid = 1'b0;
     ring_made = 1'b0;
     deferred_trailer = 1'b0;
@@ -987,6 +983,9 @@ class enf_model_world;
     ring_header = header;
     ring_source = port_source;
     fill_cycle = cycle + 1;
+    refused_word = 1'b0;
+    discard_held = 1'b0;
+    frame_order = 1'b0;
 
     // a register clear acts ahead of an error counted at the same edge
     foreach (ctx.error_clears[i]) begin
@@ -995,16 +994,34 @@ class enf_model_world;
       end
     end
 
-    // test-port words while another port owns the ring are dropped one by one
+    // test-port words that the ring does not take are dropped one by one, also when the lock
+    // refuses the test port at a ring with no owner
     owner_before = owner;
     port_decision(cycle, in);
-    if (in.tp_valid && owner_before == OWNER_NONE && !lock_allows(OWNER_TEST_PORT)) begin
-      if (refused_choice != 1) count_error(ERR_OWNERSHIP, in.tp_data, cycle);
-      in.tp_valid = 1'b0;
-    end else if (in.tp_valid && (in.other_valid || owner == OWNER_TAP || owner == OWNER_AXIS)) begin
+    refused_word = in.tp_valid && owner_before == OWNER_NONE && !lock_allows(OWNER_TEST_PORT);
+    dropped = refused_word ||
+        in.tp_valid && (in.other_valid || owner == OWNER_TAP || owner == OWNER_AXIS);
+    if (dropped) in.tp_valid = 1'b0;
+    check_stage(cycle, in);
+
+    // A dropped word counts from the next cycle, so a controller frame word of the same edge
+    // reads the counters and the last error without it.
+    if (dropped) begin
+      frame_word = ring_data;
       count_error(ERR_OWNERSHIP, in.tp_data, cycle);
-      in.tp_valid = 1'b0;
+      if (ring_owner == OwnerHead && ring_index >= 1 && ring_index <= 5) begin
+        frame_order = controller_word(ring_index) != frame_word;
+      end
     end
+  endfunction
+
+  function void check_stage(input longint cycle, input enf_model_input_t in);
+    int error;
+    bit valid;
+    bit last;
+    bit idle;
+    logic [WordWidth-1:0] data;
+    enf_source_e source;
     if (in.other_valid) begin
       valid = 1'b1;
       data = in.other_data;
@@ -1028,6 +1045,7 @@ class enf_model_world;
 
     if (stall_trailer_waits) begin
       ring_packet = header_cycle;
+      if (idle) idle_count++;
       if (credit_held()) begin
         stall_trailer(cycle);
         deferred_trailer = 1'b1;
@@ -1047,14 +1065,18 @@ class enf_model_world;
         ring_packet = header_cycle;
         ctx.note_end(header_cycle, cycle, ERR_NONE);
         if (last) discarding = 1'b0;
+        idle_count = 0;
         release_count = 0;
       end else if (idle) begin
-        // A port that stops sending while its words are discarded releases the ring after the
-        // release time, and the discard ends with the ownership.
-        release_count++;
-        if (release_count >= ctx.release_time || release_count >= 1 && ctx.release_time == 0) begin
-          owner = OWNER_NONE;
+        // The port keeps the ring through any idle run, and only the stall limit ends the
+        // discard early, with no error. That cycle still belongs to the packet, so the release
+        // time counts from the next one.
+        idle_count++;
+        discard_held = idle_count >= (ctx.release_time == 0 ? 1 : ctx.release_time);
+        if (ctx.stall_limit != 0 && idle_count >= ctx.stall_limit) begin
           discarding = 1'b0;
+          idle_count = 0;
+          release_count = 0;
         end
       end
       return;
@@ -1083,6 +1105,7 @@ class enf_model_world;
       ctx.note_header(cycle, data, error);
       if (error != ERR_NONE) begin
         header = data;
+        idle_count = 0;
         count_error(error, data, cycle);
         discarding = (source == SRC_TEST_PORT) || !last;
         discard_source = source;
@@ -1113,6 +1136,7 @@ class enf_model_world;
       // has been idle all along, so its next word is a header, while the other ports discard the
       // rest of the packet.
       if (ctx.stall_limit != 0 && idle_count == ctx.stall_limit) begin
+        idle_count = 0;
         if (stall_trailer_delayed()) begin
           stall_trailer_waits = 1'b1;
           return;
@@ -1198,7 +1222,6 @@ class enf_model_world;
         if (choice == 0) avail_high[request.event_id] = request.latch_edge;
         else avail_low[request.event_id] = request.latch_edge + 1;
       end
-      FORK_REFUSED_WORD: refused_choice = choice;
       default: ;
     endcase
   endfunction
@@ -1610,12 +1633,6 @@ class enf_model_world;
   function bit step(input longint cycle, input enf_model_input_t in, output enf_fork_t request);
     request.kind = FORK_NONE;
     if (stage == 0) begin
-      if (refused_choice < 0 && in.tp_valid && owner == OWNER_NONE &&
-          !lock_allows(OWNER_TEST_PORT)) begin
-        request.kind = FORK_REFUSED_WORD;
-        request.latch_edge = cycle;
-        return 1'b0;
-      end
       ingress(cycle, in);
       credit_update(in);
       stage = 1;
@@ -1664,6 +1681,9 @@ class enf_ref_model;
   longint unsigned made_trailer_credits;
   longint unsigned deferred_trailers;
   longint unsigned credit_edge_decisions;
+  longint unsigned refused_words;
+  longint unsigned discard_held_cycles;
+  longint unsigned frame_order_decisions;
   longint setting_edge;
   bit setting_lock_valid;
   logic [1:0] setting_lock_owner;
@@ -1702,6 +1722,9 @@ class enf_ref_model;
     made_trailer_credits = 0;
     deferred_trailers = 0;
     credit_edge_decisions = 0;
+    refused_words = 0;
+    discard_held_cycles = 0;
+    frame_order_decisions = 0;
     setting_edge = -1;
     tap_first_edge = -1;
   endfunction
@@ -2093,6 +2116,11 @@ class enf_ref_model;
     if (worlds.size() != 0 && worlds[0].ring_made && worlds[0].spends_credit()) begin
       made_trailer_credits++;
       if (worlds[0].deferred_trailer) deferred_trailers++;
+    end
+    if (worlds.size() != 0) begin
+      refused_words += longint'(worlds[0].refused_word);
+      discard_held_cycles += longint'(worlds[0].discard_held);
+      frame_order_decisions += longint'(worlds[0].frame_order);
     end
     port_verdict(cycle);
     port_transfers(cycle, in);

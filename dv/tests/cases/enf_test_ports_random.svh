@@ -10,6 +10,8 @@ class enf_test_ports_random extends enf_test_ports;
   bit          sink_held;
   bit          tap_busy;
   bit          stall_wanted;
+  bit          discard_gap_wanted;
+  int unsigned gapped_discards;
 
   function new(input enf_env env, input string name = "top_ports_random");
     super.new(env, name, PORTS_OWNERSHIP);
@@ -69,12 +71,13 @@ class enf_test_ports_random extends enf_test_ports;
   task axis_traffic(input int unsigned count, input bit starved);
     if (starved) credit_starved_stall();
     repeat (count) begin
-      bit ret = random_range(0, 3) != 0;
+      bit ret = stall_wanted || random_range(0, 3) != 0;
       repeat (random_range(0, 200)) @(negedge env.vif.clk);
       if (ret && stall_wanted) begin
         enf_packet packet = any_packet(1'b1);
         stall_wanted = 1'b0;
-        stalled_packet(packet, random_range(1, packet_words(packet).size() - 1), 1'b0);
+        stalled_packet(packet, random_range(1, packet_words(packet).size() - 1), 1'b0,
+                       discard_gap_wanted ? random_range(45, 400) : 0);
       end else begin
         env.axis_in.push(packet_words(any_packet(ret)));
       end
@@ -83,12 +86,14 @@ class enf_test_ports_random extends enf_test_ports;
   endtask
 
   // A returning packet stops after its first words for the whole stall limit, so the ingress
-  // closes it with a trailer of its own. The rest follows with no gap from the cycle after the
-  // closure, because the specification does not say whether a port that goes idle while its
-  // words are discarded releases the ring.
-  task stalled_packet(input enf_packet packet, input int unsigned split, input bit starved);
+  // closes it with a trailer of its own. The rest follows from the cycle after the closure,
+  // either with no gap or with one idle run that is longer than any release time and shorter
+  // than the stall limit, so the port must keep the ring through it.
+  task stalled_packet(input enf_packet packet, input int unsigned split, input bit starved,
+                      input int unsigned gap = 0);
     enf_words_t words = packet_words(packet);
     enf_words_t rest;
+    enf_words_t before_gap;
     int unsigned saved_gaps = env.axis_in.gap_percent;
     longint unsigned offer_edge;
     for (int unsigned i = split; i < words.size(); i++) rest.push_back(words[i]);
@@ -99,6 +104,13 @@ class enf_test_ports_random extends enf_test_ports;
     env.axis_in.gap_percent = 0;
     while (cycle_count + 2 < offer_edge) @(negedge env.vif.clk);
     #1;
+    if (gap != 0) begin
+      repeat (random_range(0, rest.size() - 1)) before_gap.push_back(rest.pop_front());
+      env.axis_in.push(before_gap, 1'b0);
+      env.axis_in.wait_idle();
+      repeat (gap) @(negedge env.vif.clk);
+      gapped_discards++;
+    end
     env.axis_in.push(rest);
     if (starved) begin
       repeat (random_range(20, 80)) @(negedge env.vif.clk);
@@ -174,6 +186,29 @@ class enf_test_ports_random extends enf_test_ports;
     env.axis_out.ready_percent = 100;
   endtask
 
+  // Short test-port packets that the ring does not take: one refused by a lock to AXI4-Stream
+  // at a ring with no owner, and one dropped under the first words of a controller frame from
+  // AXI4-Stream, so that a dropped word meets a frame word that reads the error counters.
+  task dropped_test_port_words();
+    enf_words_t none;
+    int unsigned start = env.axis_in.transfers.size();
+
+    // past the longest release time the round writes
+    repeat (50) @(negedge env.vif.clk);
+    lock(1'b1, OWNER_AXIS);
+    void'(env.send(env.make_packet(OP_CAPTURE, DEST_BROADCAST, 0, 1'b0, none), 2));
+    env.driver.wait_idle();
+
+    env.axis_in.gap_percent = 0;
+    env.axis_in.push(packet_words(env.status_packet(DEST_CONTROLLER, 0, 0, 1'b0)));
+    while (env.axis_in.transfers.size() == start) @(negedge env.vif.clk);
+    void'(env.send(env.make_packet(OP_CAPTURE, DEST_BROADCAST, 0, 1'b0, none), random_range(0, 3)));
+    env.driver.wait_idle();
+    env.axis_in.wait_idle();
+    lock(1'b0, 0);
+    env.settle();
+  endtask
+
   task lock(input bit valid, input int unsigned owner);
     write_reg(16'h004, {29'h0, 2'(owner), valid});
   endtask
@@ -190,6 +225,7 @@ class enf_test_ports_random extends enf_test_ports;
       locked_rounds++;
     end
     stall_wanted = index % 2 == 0;
+    discard_gap_wanted = index % 4 == 0;
     fork
       test_port_traffic(random_range(1, 4));
       tap_traffic(random_range(1, 2));
@@ -210,6 +246,7 @@ class enf_test_ports_random extends enf_test_ports;
     env.axis_in.wait_idle();
     wait_tap_drained();
     env.settle();
+    dropped_test_port_words();
 
     // counters and owner of the round through the test port
     void'(env.send(env.status_packet(DEST_CONTROLLER, 0, 0, 1'b0), 2));
@@ -227,15 +264,11 @@ class enf_test_ports_random extends enf_test_ports;
     $display("PORTS_RANDOM rounds=%0d locked=%0d test_port=%0d tap=%0d axis=%0d tap_words_timed=%0d both_headers=%0d both_headers_granted=%0d",
              rounds, locked_rounds, tp_packets, tap_packets, axis_packets,
              env.model.tap_words_timed, both, both_free);
-    $display("PORTS_TIMING setting_decisions=%0d tap_words_exact=%0d stalled_packets=%0d made_trailer_credits=%0d starved_packets=%0d deferred_trailers=%0d credit_edge_decisions=%0d",
+    $display("PORTS_TIMING setting_decisions=%0d tap_words_exact=%0d stalled_packets=%0d made_trailer_credits=%0d starved_packets=%0d deferred_trailers=%0d credit_edge_decisions=%0d refused_words=%0d gapped_discards=%0d discard_held_cycles=%0d frame_order_decisions=%0d",
              env.model.setting_decisions, env.model.tap_words_exact, stalled_packets,
              env.model.made_trailer_credits, starved_packets, env.model.deferred_trailers,
-             env.model.credit_edge_decisions);
-    if (env.model.worlds.size() != 0 && env.model.worlds[0].refused_choice == 0) begin
-      note("a test-port word refused by the lock with no owner counted as an ownership error");
-    end else if (env.model.worlds.size() != 0 && env.model.worlds[0].refused_choice == 1) begin
-      note("a test-port word refused by the lock with no owner was not counted");
-    end
+             env.model.credit_edge_decisions, env.model.refused_words, gapped_discards,
+             env.model.discard_held_cycles, env.model.frame_order_decisions);
     check(both != 0, "the TAP bridge and AXI4-Stream never presented a header in the same cycle");
     check(both_free != 0,
           "the TAP bridge and AXI4-Stream never met with a header each at a free ring");
@@ -247,6 +280,12 @@ class enf_test_ports_random extends enf_test_ports;
     check(env.model.deferred_trailers != 0, "no stall trailer had to wait for a credit");
     check(env.model.credit_edge_decisions != 0,
           "no AXI4-Stream word met a credit pulse in the cycle of its ready decision");
+    check(env.model.refused_words != 0,
+          "no test-port word was refused by the lock at a ring with no owner");
+    check(env.model.discard_held_cycles != 0,
+          "no idle run inside a discarded packet reached the release time");
+    check(env.model.frame_order_decisions != 0,
+          "no controller frame word met a dropped test-port word that changes it");
     final_state("after the rounds");
   endtask
 
