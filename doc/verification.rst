@@ -55,11 +55,15 @@ TAP bridge. Only an Update-DR edge at the same time as a ``clk`` edge may be
 sampled by either of two edges, and the model then accepts both. The model also
 accepts either ``axis_in_tready`` in the grant cycle, which the specification
 leaves free. After a TCK reset the TAP bridge words are taken as they come
-until the next push, because one or two can still reach the ingress. The model
-learns of a TCK reset only from the trailer that the ingress makes for an
-aborted packet, so a reset while the ingress discards TAP bridge words, which
-releases the ring, is not predicted, and no test makes one. The TAPSTATUS FIFO level is not predicted, because the specification lets the
-status bits from the core domain lag by an unstated number of ``tck`` periods.
+until the next push, because one or two can still reach the ingress. A TCK
+reset also ends a discard of TAP bridge words and releases the ring. The
+specification does not give the delay of its abort pulse, so the model takes
+the fourth ``clk`` edge after the first one that follows the ``tck`` edge
+entering Test-Logic-Reset (or the fall of ``trst_n``), the latest that a
+two-flop synchronizer allows. A word of another port offered before that edge
+is still judged against the TAP bridge as owner. The TAPSTATUS FIFO level is
+not predicted, because the specification lets the status bits from the core
+domain lag by an unstated number of ``tck`` periods.
 
 The memory model (``enf_mem_model.svh``)
 keeps its own copy of every memory with its faults and spare rows and columns,

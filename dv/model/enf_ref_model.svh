@@ -28,6 +28,7 @@ typedef struct {
   enf_source_e          other_source;
   bit                   axis_offered;
   bit                   tap_close;
+  bit                   tap_reset;
 
   // what the ports offered, for the model's own grant
   logic [WordWidth-1:0] axis_data;
@@ -1053,6 +1054,15 @@ class enf_model_world;
       return;
     end
 
+    // a TCK reset ends a discard of TAP bridge words and releases the ring
+    if (discarding && discard_source == SRC_TAP && in.tap_reset) begin
+      discarding = 1'b0;
+      owner = OWNER_NONE;
+      idle_count = 0;
+      release_count = 0;
+      return;
+    end
+
     if (discarding) begin
       if (discard_source == SRC_TEST_PORT) begin
         if (!valid) begin
@@ -1663,6 +1673,7 @@ class enf_ref_model;
   enf_axis_expect_t axis_offer_words[longint];
   bit axis_returns[longint];
   bit tap_closes[longint];
+  bit tap_resets[longint];
 
   // TAP bridge words pushed and not yet taken, and the port decisions the design broke
   enf_tap_window_t tap_windows[$];
@@ -1775,6 +1786,7 @@ class enf_ref_model;
     axis_offer_words.delete();
     axis_returns.delete();
     tap_closes.delete();
+    tap_resets.delete();
     tap_windows.delete();
     tap_free = 1'b1;
     tap_mid = 1'b0;
@@ -1793,6 +1805,7 @@ class enf_ref_model;
     in.other_source = SRC_TEST_PORT;
     in.axis_offered = 1'b0;
     in.tap_close = 1'b0;
+    in.tap_reset = 1'b0;
     in.axis_data = '0;
     in.axis_last = 1'b0;
     in.tap_may = 1'b0;
@@ -2015,6 +2028,17 @@ class enf_ref_model;
     if (input_end() <= cycle) input_cycle(cycle, 1'b0, '0);
   endfunction
 
+  // A TCK reset that came offset time units after clk edge reference_edge. Its abort pulse
+  // reaches the ingress after a synchronizer delay that the specification does not give, so the
+  // model ends a discard of TAP bridge words at the latest edge that a two-flop synchronizer
+  // allows. A word of another port offered before that edge is still judged against the TAP
+  // bridge as owner.
+  function void tap_reset_seen(input longint reference_edge, input longint offset,
+                               input longint period);
+    if (in_reset) return;
+    tap_resets[reference_edge + offset / period + 5] = 1'b1;
+  endfunction
+
   // results_lost cleared through node register INFO
   function void clear_lost(input int node, input longint edge_number);
     foreach (worlds[i]) worlds[i].lost_clear[node] = edge_number;
@@ -2089,6 +2113,7 @@ class enf_ref_model;
     in.tp_data = data;
     in.axis_offered = axis_offers.exists(cycle);
     in.tap_close = tap_closes.exists(cycle);
+    in.tap_reset = tap_resets.exists(cycle);
     port_inputs(cycle, in);
     count_setting_decision(cycle, in);
 

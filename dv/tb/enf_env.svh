@@ -151,6 +151,11 @@ class enf_env;
       while (tap.update_times.size() != 0 && clock_period != 0) begin
         tap_push_window(tap.update_times.pop_front());
       end
+      while (tap.reset_times.size() != 0 && clock_period != 0) begin
+        longint unsigned reset_time = tap.reset_times.pop_front();
+        model.tap_reset_seen(longint'(edge_reference), longint'(reset_time - edge_reference_time),
+                             longint'(clock_period));
+      end
       while (head_tap_words.size() != 0) begin
         enf_ring_word_t word = head_tap_words.pop_front();
         longint unsigned seen_edge = head_tap_edges.pop_front();
@@ -293,6 +298,7 @@ class enf_env;
     @(negedge vif.clk);
     tap_reset_pending = 1'b1;
     vif.trst_n = 1'b0;
+    model.tap_reset_seen(longint'(cycle_count), 0, 1);
     tap.forget_state();
     tap.update_times.delete();
     model.tap_forget();

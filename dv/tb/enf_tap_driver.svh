@@ -34,6 +34,9 @@ class enf_tap_driver;
   bit                note_update;
   longint unsigned   update_times     [$];
 
+  // times of the tck edges that entered Test-Logic-Reset through tms
+  longint unsigned   reset_times      [$];
+
   function new(input virtual enf_tap_if vif);
     this.vif = vif;
     half_period = 10ns;
@@ -72,6 +75,7 @@ class enf_tap_driver;
     bit tdo;
     lock.get();
     repeat (5) tick(1'b1, 1'b0, tdo);
+    reset_times.push_back($time - half_period);
     tick(1'b0, 1'b0, tdo);
     instruction = TAP_IR_BYPASS;
     lock.put();

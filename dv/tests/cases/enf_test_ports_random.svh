@@ -190,7 +190,7 @@ class enf_test_ports_random extends enf_test_ports;
   // at a ring with no owner, and one dropped under the first words of a controller frame from
   // AXI4-Stream, so that a dropped word meets a frame word that reads the error counters.
   task dropped_test_port_words();
-    enf_words_t none;
+    enf_words_t  none;
     int unsigned start = env.axis_in.transfers.size();
 
     // past the longest release time the round writes
