@@ -245,22 +245,22 @@ through it. In the other rounds it has no gap. Every fourth round first spends
 all credits but one with the sink held off, so that the stall trailer of the
 next packet has to wait for a credit, and then offers more returning words than
 credits to a held sink. At the end of each round, with the ring free, a lock to
-AXI4-Stream refuses a short test-port packet, and a second one is dropped under
-the first words of a controller STATUS frame from AXI4-Stream. A round ends
-with a controller STATUS frame from the test port, which the scoreboard
-compares with the model, and the test ends with a comparison of the whole block
-and node state. It fails when the TAP bridge and the AXI4-Stream port never
-offer a header in the same cycle at a ring that either could take. It also
-counts the cases that the timing and ownership rules of the ports decide and
-fails when one of these counts is zero: a ``CONTROL`` or ``RELEASE_TIME`` write
-whose effect edge, or the edge before it, has a grant or a release that the
-other setting would change, a TAP bridge word taken at the exact edge of its
-push, a stall trailer of a returning AXI4-Stream packet that spends a credit,
-one that waits for a credit, a test-port word that the lock refuses at a ring
-with no owner, an idle cycle inside a discarded packet at or past the release
-time, a controller frame word whose value a test-port word dropped at its edge
-would change, and a returning word whose ready decision falls in the cycle of a
-credit pulse with no credit held.
+AXI4-Stream refuses a short test-port packet, and a second one, of three words,
+is dropped under the first five words of a controller STATUS frame from
+AXI4-Stream. A round ends with a controller STATUS frame from the test port,
+which the scoreboard compares with the model, and the test ends with a
+comparison of the whole block and node state. It fails when the TAP bridge and
+the AXI4-Stream port never offer a header in the same cycle at a ring that
+either could take. It also counts the cases that the timing and ownership rules
+of the ports decide and fails when one of these counts is zero: a ``CONTROL``
+or ``RELEASE_TIME`` write whose effect edge, or the edge before it, has a grant
+or a release that the other setting would change, a TAP bridge word taken at
+the exact edge of its push, a stall trailer of a returning AXI4-Stream packet
+that spends a credit, one that waits for a credit, a test-port word that the
+lock refuses at a ring with no owner, an idle cycle inside a discarded packet
+at or past the release time, a controller frame word whose value a test-port
+word dropped at its edge would change, and a returning word whose ready
+decision falls in the cycle of a credit pulse with no credit held.
 
 Targets
 =======

@@ -188,9 +188,11 @@ class enf_test_ports_random extends enf_test_ports;
 
   // Short test-port packets that the ring does not take: one refused by a lock to AXI4-Stream
   // at a ring with no owner, and one dropped under the first words of a controller frame from
-  // AXI4-Stream, so that a dropped word meets a frame word that reads the error counters.
+  // AXI4-Stream. Its three words span frame word 2 or 5 wherever the first lands in words 1 to
+  // 5, so that a dropped word meets a frame word that it would change.
   task dropped_test_port_words();
     enf_words_t  none;
+    enf_words_t  action = '{32'h0};
     int unsigned start = env.axis_in.transfers.size();
 
     // past the longest release time the round writes
@@ -202,7 +204,7 @@ class enf_test_ports_random extends enf_test_ports;
     env.axis_in.gap_percent = 0;
     env.axis_in.push(packet_words(env.status_packet(DEST_CONTROLLER, 0, 0, 1'b0)));
     while (env.axis_in.transfers.size() == start) @(negedge env.vif.clk);
-    void'(env.send(env.make_packet(OP_CAPTURE, DEST_BROADCAST, 0, 1'b0, none), random_range(0, 3)));
+    void'(env.send(env.make_packet(OP_REPAIR, DEST_BROADCAST, 0, 1'b0, action), random_range(0, 3)));
     env.driver.wait_idle();
     env.axis_in.wait_idle();
     lock(1'b0, 0);
