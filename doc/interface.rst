@@ -13,13 +13,23 @@ with one register per hop and leave at the tail. Packets that carry the return
 flag go out through the egress. The ring never stalls, so a tester can drive
 the test port at full rate.
 
-Each node serves one partition. Its router, its control-ring stop and its
-repair registers are always on. Its scan host, capture controller, response
-comparator, MBIST engine with four lanes and the BIRA of each lane sit in the
-partition, which can be powered off. A second, narrower ring (the control ring)
-carries register accesses from the APB bridge and from the fuse and repair
-distributor to the nodes. A test scheduler at the head grants memory test
-sessions within a chip-wide cap.
+Each node (``enf_node``) serves one partition and has three parts. The
+always-on part (``enf_node_aon``) contains the router with its bypass, the
+control-ring stop, the always-on node registers, the repair registers with
+their fused bits and unrepairable flags, the status pages and the interrupts.
+The partition (``enf_node_part``) can be powered off. It contains the node
+configuration and the scan host with its capture controller, response
+comparator and fail log (``enf_node_scan``), the MBIST engine with four lanes
+(``enf_mbist``), the BIRA of each lane (``enf_bira``), and the repair actions,
+the result store and the partition's words of the status pages
+(``enf_node_store`` with ``enf_node_part_status``). The isolation
+(``enf_node_iso``) holds every signal from the partition to the always-on
+part, and the node's scheduler request, at zero while the partition is in
+reset.
+
+A second, narrower ring (the control ring) carries register accesses from the
+APB bridge and from the fuse and repair distributor to the nodes. A test
+scheduler at the head grants memory test sessions within a chip-wide cap.
 
 Scan chains, partition clock gates, SRAMs with their spare rows and columns and
 the eFuse macro are testbench models. This specification gives the timing that
@@ -421,13 +431,27 @@ are kept, so when the run of idle cycles up to and including cycle w already
 reaches the new value, the ring has no owner from cycle w+1.
 
 Inside a packet, a source that has been idle for ``STALL_LIMIT`` consecutive
-cycles has its packet closed early (error 7). A value of 0 disables the limit.
+cycles has its packet closed early (error 7). The run of idle cycles starts
+again after the cycle that completes the limit. A value of 0 disables the limit.
 The TAP bridge delivers at most one word per 37 TCK periods, which is about 284
 cycles at 50 MHz, so software must keep the limit above the word interval of
 the TCK in use, or disable it, while the TAP bridge sends.
 
-Test-port words that arrive while another port owns the ring are dropped and
-counted one by one (error 10). The AXI4-Stream port waits with
+A packet whose remaining words the ingress discards after an error lasts until
+the discard ends (see Header and trailer checks), and its port keeps the ring
+until then. The stall limit applies to a discard as to the rest of the packet.
+When the limit completes during a discard, the discard ends without an error
+and the next word of the port is taken as a header. The idle cycle in which a
+discard ends, or in which the stall limit closes a packet, still belongs to the
+packet, so the release time counts idle cycles from the cycle after it. With
+the stall limit at 0, an AXI4-Stream port that stops sending keeps the ring
+until it sends the word with ``axis_in_tlast`` high, and the TAP bridge until
+it sends the word with ``last`` set or is aborted.
+
+A test-port word that the ring does not take is dropped and counted (error 10).
+This happens while another port owns the ring, and also while no port owns it
+and the ownership lock refuses the test port, a lock to owner 0 included.
+Each dropped word counts once. The AXI4-Stream port waits with
 ``axis_in_tready`` low, and the TAP bridge keeps its words in its FIFO.
 
 Test port
@@ -484,7 +508,8 @@ reserved bits zero, a length that is legal for the opcode, and the return flag
 on STATUS). A header that fails never enters the ring. The ingress then
 discards the port's words until a cycle with ``tp_in_valid`` low (test port),
 through the word with ``axis_in_tlast`` high (AXI4-Stream) or through the word
-with ``last`` set (TAP bridge).
+with ``last`` set (TAP bridge). A discard also ends when the stall limit
+completes (see Ownership).
 
 The trailer always enters the ring. Its ``trailer_ok`` is high when the trailer
 equals the CRC over the header and payload as received. When a packet stops
@@ -642,7 +667,14 @@ with the trailer in the node's hop register in cycle t is in force for a header
 that reaches the node in cycle t+1. Software can also stage a configuration in
 the node registers ``CFG_STAGE0`` to ``CFG_STAGE2`` and commit it through
 ``CFG_COMMIT``, with the same checks, and it is then in force for a header that
-reaches the node in the cycle after the commit write reached the node. The
+reaches the node in the cycle after the commit write reached the node. A word
+of a STATUS packet in the node's hop register in that cycle still shows
+``config_valid``, ``config_error`` and page 0 words 2 to 4 of the configuration
+before the commit. A commit write that reaches the node in the cycle before a
+CFG trailer that commits is in its hop register, or in the trailer's own cycle,
+is discarded without an error. The staged configuration then never shows in a
+status word and never raises node interrupt bit 4, which rises only when the
+packet's configuration is refused and the one before the write was not. The
 configuration is kept in the partition. Its reset value is all zero (mode 0, no
 group).
 
@@ -798,12 +830,13 @@ Capture
 
 A CAPTURE packet with a good trailer makes every node that takes it run the
 capture sequence. Let T be the cycle in which the trailer is in the node's hop
-register, S the ``se_settle`` value, n the ``pulse_count`` and P the
-``pulse_spacing``. The sequence starts in cycle C, the latest of T+2, the cycle
-after the pulse of every shift completed before the trailer, and cycle X of the
-previous capture sequence. A shift held through the previous window pulses in
-that window's cycle X (see Shifts), so a capture whose trailer follows the held
-shift then starts one cycle after X. The sequence is exact.
+register, and S the ``se_settle`` value, n the ``pulse_count`` and P the
+``pulse_spacing`` of the configuration in force for the packet's header. The
+sequence starts in cycle C, the latest of T+2, the cycle after the pulse of
+every shift completed before the trailer, and cycle X of the previous capture
+sequence. A shift held through the previous window pulses in that window's
+cycle X (see Shifts), so a capture whose trailer follows the held shift then
+starts one cycle after X. The sequence is exact.
 
 .. list-table::
    :header-rows: 1
@@ -2516,7 +2549,8 @@ same bit of its ``IRQ_ENABLE`` are both set, and it rises one cycle after the
 status bit. A node bit is set when the named status flag changes from 0 to 1
 or the named event occurs. A second refused configuration while
 ``config_error`` is already set therefore raises nothing. The partition flags
-drop during a power-off, so a power-up sets only bit 8 (``results_lost``).
+drop during a power-off, so a power cycle sets only bit 8 (``results_lost``),
+which rises with the power-off.
 
 .. list-table::
    :header-rows: 1
@@ -2585,7 +2619,8 @@ state.
 Update-DR of PACKET is ignored while the core is in reset and does not set the
 word-dropped bit. The ``tck`` side sees the end of a core reset through a
 two-flop synchronizer, so an Update-DR at one of the first three rising edges
-of ``tck`` after the core leaves reset is ignored in the same way. A word that
+of ``tck`` after the core leaves reset is ignored in the same way. A Capture-DR
+that leaves its state at one of those edges shows the core in reset. A word that
 finds the FIFO full is dropped and sets the word-dropped bit, which stays set
 until Test-Logic-Reset. A word whose Capture-DR loaded bit 0 with 1 is never
 dropped. The FIFO crosses into the core domain, where its words are offered to
@@ -2605,9 +2640,28 @@ periods after Update-DR. A ``tck`` edge inside that window can be sampled at
 either of the two ``clk`` edges around it, so no placement of the clock edges
 makes the cycle exact there. The fastest PACKET loop passes Capture-DR, 33
 Shift-DR states, Exit1-DR, Update-DR and Select-DR-Scan, which sets the word
-rate given in Ownership. Status bits that come from the core domain are
-synchronized and can lag by a few ``tck`` periods. Packets that the TAP bridge
-sends return on ``tp_out``.
+rate given in Ownership. Packets that the TAP bridge sends return on ``tp_out``.
+
+The read pointer changes at the ``clk`` edge at which a word transfers into the
+ingress and crosses into the ``tck`` domain through a two-flop synchronizer.
+The FIFO level is the write pointer less the synchronized read pointer, so a
+word counts from the ``tck`` edge that leaves its Update-DR until the ``tck``
+side has seen it taken. Capture-DR loads the level at the rising edge that
+leaves the state, edge c. Let edge R be the first ``tck`` edge whose first
+synchronizer flop samples the read pointer after a transfer. The level counts
+the word when R is edge c-1 or later, and not when R is edge c-2 or earlier.
+With the ``clk`` edge of the transfer clear of the setup and hold window of
+``tck`` edge c-2, the word is therefore counted exactly when it transferred
+after edge c-2, and a transfer inside that window can be counted or not. An
+Update-DR finds the FIFO full when the level, taken in the same way at its own
+edge, is 8. The full and empty bits of TAPSTATUS are set when the level that
+they are loaded with is 8 and 0. The level is 0 while the core is in reset, and
+after a TCK reset it counts only the words written after it.
+
+The level is never below the number of words that the FIFO holds at edge c, so
+a host that reads level L can push 8 - L words without a drop. The ownership
+bit comes from the core domain through a synchronizer and can lag by a few
+``tck`` periods.
 
 Errors
 ======
@@ -2663,7 +2717,8 @@ Ingress errors
      - truncations
    * - 10
      - OWNERSHIP
-     - Test-port word while another port owns the ring, one per word.
+     - Test-port word dropped because another port owns the ring or the
+       ownership lock refuses the test port, one per word.
      - ownership errors
    * - 11
      - NO_LAST
@@ -2677,6 +2732,13 @@ recorded as the last error, and the actions of every condition apply. The last
 error keeps the code and the header of the packet concerned. A core reset, CTRL
 command 5, code 5 in register ``COMMAND`` and register ``ERROR_CLEAR`` clear
 the counters and the last error.
+
+The counters and the last error show an error from cycle t+1, where t is the
+edge at which the word concerned transfers into the ingress or is sampled on
+the test port. For a trailer that the ingress makes, t is the edge that ends
+the cycle whose place the trailer takes. A controller frame word that transfers
+at edge t shows the counters of cycle t, so it includes the errors of edges up
+to t-1 and none of edge t.
 
 Node errors
 -----------
@@ -2740,8 +2802,8 @@ Requests that meet
    * - TAP bridge and AXI4-Stream request in one cycle.
      - The TAP bridge is granted. AXI4-Stream waits with
        ``axis_in_tready`` low until the TAP bridge releases the ring.
-   * - APB commit (``CFG_COMMIT``) and a CFG packet trailer at one node in
-       one cycle.
+   * - APB commit (``CFG_COMMIT``) and a CFG packet trailer at one node, the
+       commit reaching the node in the cycle of the trailer or the one before.
      - The packet's configuration is in force and the APB commit is
        discarded without an error. Otherwise the later commit is in force.
    * - APB and the distributor start a control-ring access in one cycle.
@@ -2803,6 +2865,9 @@ Requests that meet
      - Which results of that packet survive the clear is free.
    * - An ingress error and a clear of the counters in one cycle.
      - The clear acts first, so the counter reads 1.
+   * - A test-port word dropped for ownership at the edge at which a
+       controller frame word that reads the ownership error count transfers.
+     - The frame word shows the count without the dropped word.
    * - A W1C write and a new event on one interrupt bit in one cycle.
      - The bit stays set.
    * - A clear of ``results_lost`` and a partition power-off in one cycle.
@@ -2861,6 +2926,16 @@ synchronized power is low, so it loses its configuration, scan results, MBIST
 state and result store, and its outputs are zero. The always-on part keeps the
 repair registers, fused bits, unrepairable flags, interrupt registers and
 ``results_lost``.
+
+The partition's scan chains, clock gate and memories share its supply, so
+``scan_si``, ``scan_en``, ``cg_en`` and the memory requests of node k leave the
+node without a clamp. Every other partition output passes a clamp into the
+always-on part, which holds it at zero from cycle e+1 of a power-off until the
+partition is available again. The power controller must therefore keep the
+partition supplied for at least four ``clk`` cycles after ``node_power_on[k]``
+falls, and must have the supply stable before it raises ``node_power_on[k]``.
+An output that floats before its clamp closes can set repair registers,
+unrepairable flags or interrupt bits.
 
 On power-on the partition reset releases later. The node is available for
 headers latched at edge e+5 or later and unavailable for those latched at edge

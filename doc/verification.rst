@@ -61,9 +61,31 @@ specification does not give the delay of its abort pulse, so the model takes
 the fourth ``clk`` edge after the first one that follows the ``tck`` edge
 entering Test-Logic-Reset (or the fall of ``trst_n``), the latest that a
 two-flop synchronizer allows. A word of another port offered before that edge
-is still judged against the TAP bridge as owner. The TAPSTATUS FIFO level is
-not predicted, because the specification lets the status bits from the core
-domain lag by an unstated number of ``tck`` periods.
+is still judged against the TAP bridge as owner.
+
+Every TAPSTATUS read in the top-level testbench is compared by the TAPSTATUS
+model (``enf_tap_model.svh``). A monitor of the TAP pins follows the IEEE
+1149.1 state machine from ``tms``, ``trst_n`` and ``rst_n``, with the two edges
+held after ``trst_n``, and hands the model every ``tck`` edge, every Update-DR
+of PACKET, every Capture-DR of TAPSTATUS with the bits that the scan shifted
+out, and every reset of either domain. The words that the TAP bridge
+transferred come from node 0 three edges after their transfer, so the model
+walks both lists in time order eight ``clk`` periods behind the present. It
+counts a word from its Update-DR until it transferred before ``tck`` edge c-2
+of the Capture-DR, and a transfer at the time of edge c-2 allows both levels.
+An Update-DR is ignored in the core reset, drops its word when the level at its
+own edge is 8 and pushes it otherwise. The core reset is taken as certain for
+the first three ``tck`` edges from the rise of ``rst_n`` and as over from the
+fourth edge after ``clk`` edge 2, and either value is accepted between them. The
+level, the full and empty bits against the level read, the word-dropped bit,
+the core-in-reset bit and the reserved bits are compared, and a read fails on
+any value outside the rule. The ownership bit is not compared, because the
+specification lets it lag by a few ``tck`` periods. After an Update-DR whose
+outcome the rule leaves open, the level and the word-dropped bit are not
+compared until the next reset of either domain, and the count of such reads is
+printed with the test result. ``model_selftest`` applies the rule to hand-worked
+edges, where levels off by one, a wrong word-dropped bit and a wrong
+core-in-reset bit must fail.
 
 The memory model (``enf_mem_model.svh``)
 keeps its own copy of every memory with its faults and spare rows and columns,
@@ -80,16 +102,36 @@ bad parity does. The tests tell the fuse model which partitions they power
 off, and its analyze skips those nodes and its soft repair counts them as
 errors. Its load, burn and soft repair write the memory model's
 repair state, and a burn merges each record before it removes the record's
-slots from the result store. A repair command from a CTRL packet enters the
-queue of four, and an arriving command that finds four waiting is counted as
-an overflow. The commands wait until every session that was open when the
-first of them found the queue empty has ended, as the test reports it, and
-then run in order. The model does not time a running command, so a command
-that meets no session runs at once. It also assumes that every open session
-holds its grant, which is true while the sessions stay within the chip-wide
-cap. A session that is still open when a command changes the repair state was
-waiting for its grant, so the model tests its memories again with the new
-state. After a core reset in mid-burn the model accepts the array only when it
+slots from the result store.
+
+Repair commands from CTRL packets and from ``COMMAND`` writes enter one queue
+of four in the model, in the cycle in which they reach the block's queue. That
+is the cycle after the edge that samples a CTRL trailer, and the cycle of the
+edge that completes a write, with the packet first. The model keeps the start
+and the end of every command as a window of cycles. A command that waits
+behind no running command starts nine cycles after the last grant. That cycle
+is exact when the model knows the grant cycle of every session ahead of the
+command, and is bounded once the test has seen the sessions end otherwise. A
+command behind a running one starts when that one has finished. A command runs
+for at least one control-ring round trip (``NODE_COUNT`` + 2 cycles), an
+analyze, also the one in a burn, for at least three cycles per node, a load for
+at least one read latency per word read, and a burn for at least one pulse and
+one low cycle per bit blown. The upper bound is that of an analyze of every
+node, plus the pulses and reads. An arriving command sees the level of its own
+cycle before any start, so it is dropped when four commands wait whose starts
+lie in that cycle or later. When a start window spans the arrival, the model
+leaves the overflow count open and says so in the log. The queue level and the
+busy bit of ``FUSE_STATUS`` are compared outside these windows, and the test
+closes every window when it reads the queue empty and no command running.
+
+The effects of the commands on the repair state are applied in queue order once
+the sessions that were open when the first of them found the queue empty and no
+command running have ended in the model, as the test reports it. The node
+pages that a command writes stay open until it may have finished. The model
+assumes that every such session holds its grant, which is true while the
+sessions stay within the chip-wide cap. A session that is still open when a
+command changes the repair state was waiting for its grant, so the model tests
+its memories again with the new state. After a core reset in mid-burn the model accepts the array only when it
 holds a prefix of the burn's programming order (whole words, part of one word,
 nothing behind it, and the done bit only on a complete block), and then walks
 it as the load after reset must. The register model (``enf_reg_model.svh``)
@@ -116,7 +158,10 @@ cycle in which its trailer is delivered, and the scheduler model grants one
 request a cycle to the first requesting node at or after the round-robin
 pointer, within the cap and the lanes in use of the cycle before the grant and
 outside repair commands, so the lanes of a grant that is 0 from cycle c serve
-another node from cycle c+1. An open session takes its lane count from its
+another node from cycle c+1. The scheduler holds its grants from the cycle
+after a repair command arrives until the command has finished, and a grant
+that it gives in the arrival cycle still appears, so the command waits for
+that session. An open session takes its lane count from its
 grant. When the grant cycle is known, the model builds the session's lane plan
 from the memory sizes and the March program and releases the grant in the cycle
 after the request falls, two cycles after the last done pulse. The grant cycle
@@ -151,8 +196,11 @@ stop stays open.
 check stage of the controller frame takes it, while no request is
 outstanding, and with requests outstanding as long as every grant has a known
 cycle or none can have fallen yet (its request cycle plus 13 cycles plus the
-operations of its longest memory), the pointer is known and no repair command
-may hold the grants. Otherwise only the pointer is compared.
+operations of its longest memory), the pointer is known and the model knows
+whether a repair command holds the grants in that cycle. The hold is known
+from the cycle after a command arrives up to the earliest end of the last
+command, and again after its latest end. Otherwise only the pointer is
+compared.
 The node interrupt bits are set from the rising edges of the model's flags,
 from the command error count and from ``results_lost``. A bit whose flag the
 model cannot know yet is left open until it rises. The BIST idle event is set when the last grant is released.
@@ -321,10 +369,12 @@ Top-level tests run on an eight-node build with every feature
 
 Verilator writes separate code for every instance of a large module, so a
 ring of 64 nodes came to about 1.2 GB of C++. Each top-level image therefore
-links the node as a library. The Makefile verilates ``enf_node`` alone with
-the build's ``ENABLE_COMPARE`` and ``ENABLE_BIRA`` and its bound checkers
-(``--lib-create``), compiles it once, and builds the testbench with the
-wrapper module that Verilator writes for the library in place of
+links the node as a library. The Makefile verilates ``enf_node`` alone, with
+its always-on part (``enf_node_aon``), its isolation (``enf_node_iso``), its
+partition (``enf_node_part``) and everything below them, the build's
+``ENABLE_COMPARE`` and ``ENABLE_BIRA`` and the bound checkers
+(``--lib-create``). It compiles the library once and builds the testbench
+with the wrapper module that Verilator writes for the library in place of
 ``rtl/enf_node.sv``. The wrapper has the node's ports, takes the two
 parameters and stops the simulation if they differ from those of the library.
 The RTL inside each node, with its assertions and its random initial state,
@@ -343,7 +393,10 @@ The following tests run on the 64-node default build:
   configuration,
 * ``top_scan_example``, the ``cfg node=0..47`` operation of the example
   configuration with a partition outside the tile group,
-* ``top_random_seed1``, random traffic over the full ring.
+* ``top_random_seed1``, random traffic over the full ring,
+* ``top_axis_throughput_64``, the AXI4-Stream return path at the full ring
+  latency,
+* ``top_ports_random_64``, three rounds of random traffic on all three ports.
 
 The scan tests place the chain models according to the node count and check
 the same cases on both rings. The tile cores take the first half of a
@@ -374,12 +427,14 @@ the last tile of a ring with fewer than six.
      - 6
      - 50
 
-Every test is a make job that depends on its image, so it starts as soon as
-that image is built and shares the job slots with the builds. The runner
-lists the tests by the build time of their image plus their own run time,
-longest first, from the times in the last run in the same log folder or, for
-a test without one, from ``dv/tests/durations.tsv``, and make builds the
-images in that order.
+Every test is a make job that depends on its image and shares the job slots
+with the builds. The 64-node image, the node libraries and the test cores are
+built first. The tests of the 64-node image then run beside the builds of the
+other images, and the other tests start once every image is built. The
+runner orders the tests longest first, with the build time of each image
+added to its longest test, and make builds the images in that order. The
+times come from the last run in the same log folder or, for a test without
+one, from ``dv/tests/durations.tsv``.
 
 Unit testbenches
 ================
@@ -396,7 +451,8 @@ own, with a reference written from the specification.
      - Runs
    * - ``unit_node``
      - Four nodes (0, 17, 42 and 63) on a short data ring and control ring,
-       with chain models behind ``scan_si`` and ``scan_so`` and no memories.
+       with chain models behind ``scan_si`` and ``scan_so``, and memories
+       only with the options below.
        A reference of each node predicts every word on both rings: routing
        and bypass, summary and page fills of pages 0 to 15, return fields,
        configuration by packet and by ``CFG_COMMIT``, MBIST and REPAIR
@@ -439,10 +495,38 @@ own, with a reference written from the specification.
        while its third memory is in test, are checked against request,
        operation and result timing typed from sections Test sequence and
        Test scheduler.
+
+       With ``+random_memories`` nodes 17 and 63 get small memories (2 to 8
+       words) with stuck-at and transition faults in their cells and spares,
+       and the random traffic runs their MBIST packets as whole sessions
+       under the scheduler's grant. A session model in the reference follows
+       section Session timing. It takes the grant cycle from the scheduler,
+       plans the lanes from it, and compares the request and every memory
+       operation (read or write, address and write data) in every cycle. It
+       finds the last done pulse, the end of the session, a stop by a disable
+       and one by a power-off. The March runs on the reference's copy of each
+       memory, with the repair registers applied, and the BIRA of the shared
+       reference model gives each result. The busy and done bits are compared
+       in every status word and register read, except in the four cycles
+       after an accepted packet. The tested, failed and repairable masks, the
+       memory fail log, the result store, the unrepairable flags, the lane
+       counts and the other status bits are compared from the first word
+       after the session has ended, and from four cycles after an action or a
+       ``STORE_REMOVE`` write. Interrupt bits 1 and 2 are left open through a
+       session. REPAIR actions and ``ACTION`` writes in a session must be
+       refused with code 2. Merges, ``REPAIR_CLEAR`` and ``STORE_REMOVE`` are
+       held back from these nodes while a session is near, because they would
+       change the repair that it runs under. A power-off or core reset clears
+       the memories in both the SRAM model and the reference. The run prints
+       the sessions that ran, completed, were stopped by a disable and were
+       lost to a power-off, and fails unless each count, the failed memories
+       and the compared session fields reach their minimum.
      - ``node_random`` and ``node_seed11`` (3,000 packets each),
        ``node_long`` (10,000 packets, with a broadcast write while a
        partition is off), ``node_cases``, ``node_memories``,
-       ``node_power_window`` and ``node_commit_in_capture``
+       ``node_power_window``, ``node_commit_in_capture`` and
+       ``node_commit_in_stream`` and ``node_random_memories`` (seeds 1, 2
+       and 3, 3,000 packets each)
    * - ``unit_mbist``
      - One node's MBIST engine, collars and memory fail log with SRAM models,
        a scheduler stub and a BIRA stub, against a reference run of every
@@ -779,7 +863,12 @@ reset and held its own value, the check failed and listed that bit alone.
    * - The four spare enables of every ``mem_repair``
      - 128
 
-The last runs, on this version's RTL, on two cores of a shared machine, gave:
+The last runs were made on two cores of a shared machine, on RTL from before
+the head and tail units moved into ``enf_head`` and before the node was split
+into its always-on part, isolation and partition. They have not been repeated
+since, so the flop paths that ``dv/gates/enf_gates_ring.py`` takes from the
+present hierarchy, with the router under ``enf_node_aon``, have not yet been
+tried on a netlist. Those runs gave:
 
 .. list-table::
    :header-rows: 1
@@ -810,12 +899,19 @@ Coverage
 ========
 
 ``make coverage`` measures line and branch coverage of the shipped RTL and
-checks the cover properties of the bound checkers. It builds every image of
-the suite again in ``build/coverage`` with ``--coverage-line
---coverage-user``, the node libraries included, and runs every test of
-``dv/tests/suite.txt`` with its own plusargs. Each test writes its counters to
-a file of its own (``+verilator+coverage+file+``). The images of ``make test``
-are not touched, so the test step keeps its run time.
+checks the cover properties of the bound checkers. The counters come from
+``make test COVERAGE=1``, which builds every image of the suite with
+``--coverage-line --coverage-user``, the node libraries included, in
+``build/coverage`` and runs every test of ``dv/tests/suite.txt`` there with
+its own plusargs. Each test writes its counters to a file of its own
+(``+verilator+coverage+file+``), and the images of a plain ``make test`` in
+``build/sim`` are not touched. Once every test has ended, the closing line of
+the run is written to a stamp beside the files.
+
+``make coverage`` reports on these files when the stamp is newer than every
+source of the images and the suite. Otherwise it runs ``make test
+COVERAGE=1`` first, or fails when ``COVERAGE_RUN=0`` is given, as in CI. It
+also fails when the closing line shows a failed test.
 
 ``dv/coverage/report.py`` checks that every test wrote a file of the expected
 form, merges the files with ``verilator_coverage --write`` and reads the
@@ -844,10 +940,11 @@ can reach it or when it serves a test build only. The report fails when an
 excluded line or branch is covered and when an exclusion matches no coverage
 point, so the list has to follow the RTL.
 
-The same file lists the cover properties that no test hits yet, each with its
-reason. Each is a known issue in the README. The report prints them as not hit
-and does not fail on them, and fails when a listed property is hit or is no
-cover property of the checkers, so the list has to follow the tests.
+The same file can list cover properties that no test hits yet, each with its
+reason and as a known issue in the README. None is listed in this release.
+The report prints a listed property as not hit and does not fail on it, and
+fails when a listed property is hit or is no cover property of the checkers,
+so the list has to follow the tests.
 
 Node library
 ------------
@@ -861,36 +958,10 @@ not hold exactly one such delete, or still holds it afterwards.
 Figures
 -------
 
-The last full run of ``make coverage``, inside ``.ci/run`` on an 8-core machine,
-merged the files of all 133 tests of the suite.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 25 45
-
-   * - Figure
-     - Required
-     - Measured
-   * - Lines of ``rtl/*.sv``
-     - at least 90 %
-     - 99.68 % (4,037 of 4,050), 2 lines excluded
-   * - Branches of ``rtl/*.sv``
-     - at least 90 %
-     - 98.73 % (1,707 of 1,729)
-   * - Cover properties hit
-     - all 88
-     - 87 of 89, the other two listed as not hit
-
-The run counted ``c_wait`` of the fuse load, a read that waits for the fuse
-controller, which has since been proved unreachable (see Formal proofs) and
-replaced by the assertion ``a_read_never_waits``. That leaves 88 cover
-properties, and the run has not been repeated since.
-
-That run took 1,513 s for the coverage step, against 944 s for lint, elab and
-test in the same ``.ci/run``, so coverage costs about one and a half times the
-test step. An earlier run showed a case default of ``enf_ingress_frame.sv``
-covered, most likely by the random initial state before the first reset, so
-its exclusion was removed.
+The report ends with one line of figures: the share of lines and of branches
+covered, the cover properties hit and those listed as not hit, and the count
+of excluded lines. ``.ci/run`` repeats that line as its last. The figures of
+the last recorded run are given in the README with ``make coverage``.
 
 Cover properties
 ----------------
@@ -1162,7 +1233,7 @@ checker declares.
    * - ``enf_cmd_queue_checker``
      - ``c_overflow_at_start``
      - A command arrives at a full queue in the cycle in which one starts.
-     - Repair commands against MBIST sessions, review case 2
+     - Repair commands against MBIST sessions (``top_fuse_overflow``)
    * - ``enf_sched_checker``
      - ``c_grant_clipped``
      - A grant fills the cap.
@@ -1264,6 +1335,183 @@ checker declares.
      - The TAP controller reaches Update-IR.
      - TAP bridge and AXI4-Stream port
 
+Runs of this release
+====================
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs the checks of every landing and of the release. It starts
+one make with a job slot for each core and runs the six stages below as its
+sub-makes, so that their builds, tests, proofs and mutant rows share those
+slots. Verilator takes half the cores, but at least one thread and at most
+four, for one slot. Before the stages, ``.ci/run`` checks that Verilator,
+``verilator_coverage``, slang, Yosys, SymbiYosys, eqy, Python 3, make and g++
+are on the path and fails without running anything when one is missing. It
+installs the zlib headers and ``python3-venv`` when they are absent. A stage
+that fails or never ends fails the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Stage
+     - Command
+     - Content
+   * - lint
+     - ``make lint``
+     - Verilator ``-Wall`` and slang ``-Werror`` on the four shipped builds.
+       Verilator reads the default build through elaboration at 64 nodes and
+       makes every check on it at eight nodes. ``lint-header`` compares
+       ``include/enf_regs.h`` with the register tables of Enif-PSN interface
+       specification, and ``lint-review`` checks the names in the design
+       review tables against the test lists and the formal sets.
+   * - elab
+     - ``make elab``
+     - Yosys reads each shipped build, the default one at eight nodes, and
+       fails on a latch, a combinational loop, or an undriven or multiply
+       driven net.
+   * - test
+     - ``make test COVERAGE=1``
+     - Every test of ``dv/tests/suite.txt`` once, on the images built with
+       coverage, with a limit of 3,600 s for each test.
+   * - formal
+     - ``make formal``
+     - Every task of the nine property sets in ``dv/formal``, with a limit
+       of 600 s for each task.
+   * - mutants
+     - ``make mutants``
+     - Every row of ``dv/mutants/mutants.tsv`` against the test that the row
+       names.
+   * - coverage
+     - ``make coverage COVERAGE_RUN=0``
+     - The report on the coverage files of the test stage, once that stage
+       has ended.
+
+The suite runs once in CI, on the coverage images, and no image without
+coverage is built for the whole suite. Its time limit is twice that of a
+plain run, because the longest 64-node test came close to the plain limit
+with coverage on a loaded machine. The test marked ``known`` in the suite
+(``top_ports_random_seed5``) is run and reported, but counts neither as passed
+nor as failed. The coverage stage never runs the
+suite itself, so it fails when the files of the test stage are missing or
+older than a source of the images, or when a test of that run failed.
+
+The mutant stage builds the images of the tests that its rows name in
+``build/sim``, without coverage, and runs each of those tests on the
+unchanged RTL first. The stage fails when one of them does not pass there.
+Each row is then applied to a copy of the RTL, the test's image is rebuilt
+from the unchanged one, and the test must fail. A row whose fault survives
+fails the stage unless it is waived with its reason, or marked equivalent and
+proved so again by eqy.
+
+At its end ``.ci/run`` prints the time and the CPU time of every stage, every
+failed test, mutant row, proof and check, the closing line of the suite and
+the line of coverage figures.
+
+Outside CI
+----------
+
+The following make targets are part of the release but are run by hand,
+because their run time does not fit beside the CI stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Command
+     - Content
+     - Reason
+   * - ``make targets``
+     - Target 2 from ``dv/tests/targets.txt``, with ``top_efficiency`` on the
+       default build at 64 nodes and ``top_efficiency_small`` on
+       ``top_small``, two at a time and with a limit of four hours for each.
+     - The 200 patterns of target 2 run for hours at 64 nodes (see
+       Targets).
+   * - ``make synth``
+     - The full-size default build through the synthesis step of the
+       OpenROAD flow for ASAP7, once for ``enf_node`` and once for the top
+       with the node as a black box. OpenSTA times the node alone and then
+       the top with a port model of the node in every ring position, at the
+       slow corner.
+     - The run time of synthesis and timing at 64 nodes.
+   * - ``make pnr``
+     - The layout pieces of ``syn/pnr.sh``, each a module of the design,
+       through the flow to its final report at the WC and BC corners. The
+       pieces are the head (``enf_head``) and, of the node, the always-on
+       part (``enf_node_aon``), the scan group (``enf_node_scan``), the MBIST
+       engine (``enf_mbist``), one BIRA lane of four (``enf_bira``) and the
+       store group (``enf_node_store``). ``PIECES`` selects some of them by
+       name (head, aon, scan, mbist, bira and store).
+     - A piece can take hours on four cores.
+   * - ``make gates``
+     - ``gates-synth`` synthesizes the top flattened at one node,
+       ``gates-test`` runs ``top_unicast`` on that netlist in Verilator, and
+       ``gates-reset`` starts the netlist from unknown values in Icarus
+       Verilog and requires every control output to be known after reset.
+     - The run time of the flattened synthesis and of the netlist image.
+
+Each layout piece is first read alone by slang with every warning as an
+error. ``syn/pnr_report.sh`` then fails on a missing report or corner, an
+unrouted net, a design rule violation, or a failing setup or hold endpoint at
+either corner. The isolation of ``enf_node_iso`` and the wiring of
+``enf_node`` and ``enf_node_part`` belong to no piece, and the pieces are not
+assembled into a node or a ring.
+
+No test other than ``top_unicast`` runs at gate level. The bound checkers
+bind to modules that the flattened netlist no longer has, so the netlist
+image leaves them out, and the hop monitors stand on flops found by name. A
+test that forces the node enable vector fails on the netlist, because the
+force has nothing to act on there. The other top-level tests run on eight
+nodes or more, which a netlist of one node does not have.
+
+The 64-node ``top_efficiency`` was not run again on the RTL of this release.
+The last recorded runs of ``make synth`` and ``make gates`` were also made on
+earlier RTL, before the node was split into its always-on part, isolation
+and partition. The README gives the state of each layout piece of ``make
+pnr``.
+
+Printed figures
+---------------
+
+Measured figures are kept in the README beside the make target that prints
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Figure
+     - Printed by
+   * - Target 1, ingress to node k and status packet to egress
+     - ``make test`` (``top_latency``)
+   * - Target 2, payload fraction
+     - ``make targets`` (``top_efficiency``, ``top_efficiency_small``)
+   * - Target 3, repaired maps
+     - ``make test`` (``bira_target3``)
+   * - Target 4, load cycles
+     - ``make test`` (``fuse_target4``, ``top_fuse_target4``)
+   * - AXI4-Stream return rate, words in flight and held words
+     - ``make test``, in the logs of ``top_axis_throughput`` and
+       ``top_axis_throughput_64``
+   * - Tests passed and failed, and the known issues
+     - ``make test``
+   * - Lines, branches and cover properties
+     - ``make coverage``
+   * - Mutant verdicts
+     - ``make mutants``
+   * - Proof results
+     - ``make formal``
+   * - Cells, area and slack of the full-size build
+     - ``make synth``
+   * - Cells, area, slack at WC and BC, routed nets and design rule
+       violations of each piece
+     - ``make pnr``
+   * - Cells and area of the one-node netlist, its test and its reset check
+     - ``make gates-synth``, ``make gates-test`` and ``make gates-reset``
+   * - Time and CPU time of each CI stage
+     - ``.ci/run``
+
 Cover points and tests
 ======================
 
@@ -1335,8 +1583,8 @@ The findings of the design review keep their tests in the review tables.
      - in make test
    * - Target 2: 95 % payload efficiency
      - ``top_efficiency`` on 64 nodes and ``top_efficiency_small`` on eight
-       nodes. The payload fraction is 0.9984 on both, with the same word
-       counts.
+       nodes, which send the same words. Each prints the payload fraction
+       and fails below 95 %.
      - in make targets
    * - Target 3: 99 % of repairable maps repaired
      - ``bira_target3`` against the exhaustive allocator.
@@ -1448,7 +1696,13 @@ The findings of the design review keep their tests in the review tables.
        delivered, with the legal configuration in force for the header
      - ``node_commit_in_capture``, which expects one capture pulse under the
        header's configuration.
-     - in make test, known issue
+     - in make test
+   * - ``CFG_COMMIT`` that reaches a node one cycle before the first prefix
+       word of a STREAM packet, with the legal configuration in force for the
+       header
+     - ``node_commit_in_stream``, which expects the four shifts of the
+       pattern under the header's configuration.
+     - in make test
    * - Partition access in each cycle after power-on
      - ``node_power_window``, with the either-answer cycles e+1 to e+3 and the
        fixed answers of cycles e and e+4.
@@ -1538,7 +1792,14 @@ The findings of the design review keep their tests in the review tables.
        session refuses the soft repair and tests its memory with the burned
        slots. ``top_fuse_ctrl_queue`` sends the same four commands, a fifth
        and two undefined words in CTRL packets, and the model's queue runs
-       them when the granted session ends.
+       them when the granted session ends. ``top_fuse_overflow`` queues four
+       commands behind a session whose grant cycle the model knows, writes
+       ``COMMAND`` so that a fifth arrives in the cycle in which the model
+       starts the oldest and a sixth two cycles later, and leaves the outcome
+       of each to the model. It then sends four CTRL commands and a fifth
+       behind a run-time load of a full array while a session waits.
+       ``BIST_STATUS`` must be compared in full while the commands hold the
+       grants.
      - in make test
    * - Core reset in mid-burn
      - ``top_fuse_cut`` resets the core during five burns, in the analyze
@@ -1588,6 +1849,13 @@ The findings of the design review keep their tests in the review tables.
        FIFO covers), ``top_tap_pause`` (TAPSTATUS, BYPASS and IR scans and
        three TAP packets whose every word passes Pause-DR and Exit2-DR, inside
        the shift or after it, with ``tdo_en`` checked in every period),
+       ``top_tap_status`` (TAPSTATUS after every word of a fill to full and
+       a dropped ninth word, and in drains of 2 to 8 words that a cleared
+       ownership lock starts so that a chosen number of words transfer before
+       edge c-2 of the read, at TCK periods of 20 ns, 31.77 ns and 73.31 ns
+       at random phases and at 20.832 ns with its rising edges on rising and
+       on falling ``clk`` edges, where every level from 0 to 8, five reads
+       inside a drain and a transfer on edge c-2 must be seen),
        ``top_axis_throughput``, ``top_ports_lock`` (the ownership lock to
        each port and to none, and a lock moved away from an owner in
        mid-packet) and ``noaxis_ports`` (the build without the
@@ -1614,8 +1882,9 @@ The findings of the design review keep their tests in the review tables.
      - ``model_selftest``.
      - in make test
    * - Order, ownership, progress and the router hop, proved
-     - Eight property sets on the synchronous FIFO, the repair command
+     - Nine property sets on the synchronous FIFO, the repair command
        queue, the ingress ownership and credits, the ring router, the
-       control-ring stop, the test scheduler, the TAP bridge FIFO and the
-       egress credit loop (see Formal proofs).
+       control-ring stop, the test scheduler, the TAP bridge FIFO, the
+       egress credit loop and the reads of the fuse load (see Formal
+       proofs).
      - in make formal
