@@ -1413,11 +1413,11 @@ that fails or never ends fails the run.
 The suite runs once in CI, on the coverage images, and no image without
 coverage is built for the whole suite. Its time limit is twice that of a
 plain run, because the longest 64-node test came close to the plain limit
-with coverage on a loaded machine. The test marked ``known`` in the suite
-(``top_ports_random_seed5``) is run and reported, but counts neither as passed
-nor as failed. The coverage stage never runs the
-suite itself, so it fails when the files of the test stage are missing or
-older than a source of the images, or when a test of that run failed.
+with coverage on a loaded machine. A test marked ``known`` in the suite is
+run and reported, but counts neither as passed nor as failed, and this
+release has none. The coverage stage never runs the suite itself, so it fails
+when the files of the test stage are missing or older than a source of the
+images, or when a test of that run failed.
 
 The mutant stage builds the images of the tests that its rows name in
 ``build/sim``, without coverage, and runs each of those tests on the
@@ -1487,11 +1487,10 @@ test that forces the node enable vector fails on the netlist, because the
 force has nothing to act on there. The other top-level tests run on eight
 nodes or more, which a netlist of one node does not have.
 
-The 64-node ``top_efficiency`` was not run again on the RTL of this release.
-The last recorded runs of ``make synth`` and ``make gates`` were also made on
-earlier RTL, before the node was split into its always-on part, isolation
-and partition. The README gives the state of each layout piece of ``make
-pnr``.
+The 64-node ``top_efficiency`` was not run again on the RTL of this release,
+and ``top_efficiency_small`` was. ``make synth`` and ``make gates`` were run on
+the RTL of this release. Of ``make pnr``, the MBIST and store pieces have not
+reached a routed layout, and the README gives the state of each piece.
 
 Printed figures
 ---------------
