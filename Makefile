@@ -452,7 +452,7 @@ mutants:
 # failed, undecided, timed-out or missing proof fails the target.
 SBY ?= sby
 FORMAL_DIR := dv/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 FORMAL_SETS := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
 formal_tasks = $(shell awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $$1}' \
   $(FORMAL_DIR)/$(1).sby)
@@ -475,7 +475,7 @@ $(FORMAL_TARGETS): formal-%:
 	  echo "formal $*: FAILED ($${status:-no result}), log in $(BUILD)/formal/$*.log"; \
 	  exit 1; \
 	fi; \
-	echo "formal $*: passed ($$(sed -n 's/.*engine_0 (\(.*\)) returned.*/\1/p' $$work.log | head -n 1))"
+	echo "formal $*: passed ($$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned [Pp][Aa][Ss][Ss].*/\1/p' $$work.log | head -n 1))"
 
 # full-size default build through the flow's synthesis, timed at the slow corner, outside ci
 synth:

@@ -625,7 +625,11 @@ afterwards and allows a further reset in any cycle. Every proof is unbounded.
 It uses the ``abc pdr`` engine, except where the table names k-induction,
 which ``smtbmc yices`` runs at the depth given there. The scheduler is proved
 that way because ``abc pdr`` had not finished after ten minutes on the sums of
-its lane counts. The cover task of each set must reach every cover statement
+its lane counts. The time of ``abc pdr`` varies widely with the load of the
+machine, from seconds to past ten minutes for the same fuse-load model, so the
+sets that take more than a few seconds run it twice in parallel on two folds
+of the model (``abc pdr`` and ``abc pdr -d``), and the first answer decides.
+Either engine finding a counterexample fails the task. The cover task of each set must reach every cover statement
 of its harness within the depth given in the table, with ``smtbmc yices``,
 which shows that the assumptions leave the properties something to check. A
 task passes only when sby reports PASS, so a failed, undecided or timed-out
@@ -1400,7 +1404,7 @@ that fails or never ends fails the run.
    * - formal
      - ``make formal``
      - Every task of the nine property sets in ``dv/formal``, with a limit
-       of 600 s for each task.
+       of 1,200 s for each task.
    * - mutants
      - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv`` against the test that the row

@@ -8,7 +8,9 @@ cover: mode cover
 cover: depth 16
 
 [engines]
+# the run time of abc pdr varies widely with the load of the machine, so two folds of the model race
 prove: abc pdr
+prove: abc pdr -d
 cover: smtbmc yices
 
 [script]

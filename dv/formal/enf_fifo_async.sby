@@ -9,7 +9,9 @@ cover: depth 40
 multiclock on
 
 [engines]
+# the run time of abc pdr varies widely with the load of the machine, so two folds of the model race
 prove: abc pdr
+prove: abc pdr -d
 cover: smtbmc yices
 
 [script]
