@@ -629,9 +629,9 @@ its lane counts. The time of ``abc pdr`` varies widely with the load of the
 machine, from seconds to past ten minutes for the same fuse-load model, so the
 sets that take more than a few seconds run it twice in parallel on two folds
 of the model (``abc pdr`` and ``abc pdr -d``), and the first answer decides.
-Either engine finding a counterexample fails the task. The cover task of each set must reach every cover statement
-of its harness within the depth given in the table, with ``smtbmc yices``,
-which shows that the assumptions leave the properties something to check. A
+Either engine finding a counterexample fails the task. The cover task of each
+set must reach every cover statement of its harness within the depth given in
+the table, with ``smtbmc yices``, which shows that the assumptions leave the properties something to check. A
 task passes only when sby reports PASS, so a failed, undecided or timed-out
 proof fails the target. Each proof was seen to fail on a copy of its unit with
 a one-line fault, such as an off-by-one in a bound or a count. The seventeen
