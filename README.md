@@ -4,23 +4,37 @@ Enif-PSN is a packetized scan-delivery and memory-repair subsystem. A 32-bit tes
 through a ring of 64 nodes with one register per hop. Each node takes a slice of every bus word
 for its partition's scan chains, runs March BIST with redundancy analysis on its memories, and
 holds the repair registers that the fuse distributor loads at boot. The specification is
-`doc/interface.rst`.
+`doc/interface.rst`, the verification plan `doc/verification.rst` and the review table
+`doc/design_review.rst`. Software sees the block through `include/enf_regs.h`.
+
+This is release 1.0. It contains every unit of the requirements, the three build options, the
+testbenches with their reference model, the proofs, the mutant table, the synthesis, layout and
+gate-level scripts for ASAP7, and the documents. It does not contain the later work of the
+requirements (logic BIST, scan compression, in-field MBIST, ECC-driven repair, a second ring
+direction), and no netlist, layout or log. What the release misses or leaves unchecked is in
+Known issues.
 
 ```
-  test port ──┐                                                     ┌──> test port out
-  AXI4-Stream ┼─> ingress ──> node 0 ──> node 1 ──> ... ──> node 63 ─┴──> egress ──> AXI4-Stream out
+  test port ──┐                                                       ┌──> test port out
+  AXI4-Stream ┼─> ingress ──> node 0 ──> node 1 ──> ... ──> node 63 ──┴──> egress ──> AXI4-Stream out
   TAP bridge ─┘   (owner,       │          │                  │
-                  checks,     scan host, capture, compare, MBIST, BIRA   (partition, power-gated)
-                  CRC-32)     router, control-ring stop, repair registers (always on)
-                                │          │                  │
-  APB4 ──> registers, scheduler ──> control ring ──> ... ──────┘
+                  checks,       │          │                  │
+                  CRC-32)       │          │                  │
+  APB4 ──> registers, scheduler ──> control ring ──> ... ─────┘
   eFuse <── fuse and repair distributor ──┘
-```
 
+  node (enf_node)
+  ┌───────────────────────────────────────────────────────────────────────────────────┐
+  │ always on (enf_node_aon)        isolation           partition (enf_node_part)     │
+  │ ring router, bypass,            (enf_node_iso)      configuration, scan host,     │
+  │ hop register, control-ring      clamps every        capture, compare, fail log,   │
+  │ stop, node registers, repair    partition output    MBIST lanes with collars,     │
+  │ registers, status pages,                            memory fail log, four BIRA    │
+  │ interrupts, results_lost                            lanes, result store           │
+  └───────────────────────────────────────────────────────────────────────────────────┘
+```
 
 ## Features
-
-Built and tested:
 
 - Ingress arbiter with the parallel test port, the AXI4-Stream port and the TAP bridge as
   requesters: exactly one owner, fixed priority and release time, ownership lock, header checks,
@@ -30,6 +44,8 @@ Built and tested:
   always-on bypass for powered-off or disabled partitions with fixed latency, STATUS pages 0 to
   15 and the summary word, the always-on `results_lost` bit, node configuration from CFG packets
   or staged node registers.
+- Each node is split at its power boundary into an always-on part, an isolation module that
+  clamps every partition output, and the switchable partition.
 - Scan path in every node: slice extraction of stimulus, expected and mask fields, up to 64
   chains with the shift divider, overlapped load and unload, compare under mask with sticky fails
   and the 16-entry fail log, the return serializer, the capture controller, segmented patterns
@@ -57,50 +73,43 @@ and result store, and the AXI4-Stream port. Each reduced build is linted, elabor
 
 ## Use
 
+The test command is `.ci/run`. It installs the packages it needs, runs the stages below as
+sub-makes of one make with one job slot per core, and ends by printing each stage's time from
+the common start with its CPU time, and the name of every failed test, mutant row and check.
+
 ```
-make lint elab test mutants formal coverage
+make lint
+make elab
+make test COVERAGE=1
+make formal
+make mutants
+make coverage COVERAGE_RUN=0
 ```
 
-This is the test command, and `.ci/run` installs what it needs and runs it. `make lint` runs
-Verilator `-Wall` and slang on the four shipped builds (default at 64 nodes, and each option
-off at 8 nodes), with every waiver and its reason in `rtl/lint/enf_waivers.vlt`, and checks the
-C register header `include/enf_regs.h` against the register tables of the specification.
-Verilator lints the default build in two runs: through elaboration at 64 nodes, and with every
-check at eight nodes, because its checks on the flattened design take several seconds for each
-node instance. `make elab`
-reads each build into Yosys with `read_slang` and fails on a latch, a combinational loop, or an
-undriven or multiply driven net. `make test` builds the unit and top-level testbenches with
-assertions on, runs the suite in `dv/tests/suite.txt` from random initial state on fixed seeds,
-and prints one `N passed, N failed` line and the figures of targets 1, 3 and 4. Most top-level
-tests run on an eight-node build with every feature (`top_small`). The default 64-node build
-runs the tests that need the full ring: targets 1 and 4, the scan and memory-test operations of
-the example configuration (specification, section Example configuration), random three-port
-traffic and one random run. `make mutants` applies each row of `dv/mutants/mutants.tsv` to a
-copy of the RTL, runs the row's test against it, and proves rows marked equivalent again with
-eqy. `make targets` runs the target-2 measurement, which is kept out of `make test` for its run
-time. `make formal` proves eight property sets with SymbiYosys, on the synchronous FIFO, the
-repair command queue, the ingress ownership and credits, the ring router, the control-ring
-stop, the test scheduler, the TAP bridge FIFO and the egress credit loop, each also checked in
-simulation by its bound checker (Enif-PSN verification plan, section Formal proofs).
-`make coverage` builds every image of the suite again with Verilator line and user coverage in
-`build/coverage`, runs the whole suite there with one coverage file per test, and fails when
-the lines or branches of the shipped RTL fall below 90 %, when a cover property of the bound
-checkers is never hit, or when a coverage file is missing or unreadable (Enif-PSN verification
-plan, section Coverage). `make synth`, `make pnr` and `make gates` run outside CI (see
-Synthesis, Layout and Gate-level checks).
+The suite thus runs once, on images built with coverage, and the coverage stage reports on its
+files. A failing test fails CI whichever stage ran it. The targets can be run alone:
 
-The top-level images link `enf_node` as a library that Verilator builds once per pair of node
-parameters, because Verilator writes separate code for every instance of a large module and 64
-nodes came to 1.2 GB of C++ (Enif-PSN verification plan, section Test builds). Each test is
-a make job that starts once its image is built, longest first. `.ci/run` runs lint, elab and
-test under one make with one job slot per core, then the mutants, the proofs and coverage,
-prints the time of every step, lists every failed test, mutant row and check, and ends with the
-coverage figures.
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the four shipped builds (default at 64 nodes, each option off at 8 nodes), every waiver with its reason in `rtl/lint/enf_waivers.vlt`; the register header against the specification's tables; the review table against the suite |
+| `make elab` | Yosys with `read_slang` on each build; fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make test` | the suite of `dv/tests/suite.txt` (unit and top-level tests) from random initial state on fixed seeds, with assertions on, and the figures of targets 1, 3 and 4; with `COVERAGE=1` on images built with line and user coverage |
+| `make coverage` | the report on the files of the last `make test COVERAGE=1` (it runs that suite first when they are missing or stale, unless `COVERAGE_RUN=0`); fails below 90 % of lines or branches, on an unhit cover property, on a missing or unreadable file, and on an exclusion that is covered or matches nothing |
+| `make formal` | nine property sets with SymbiYosys (verification plan, section Formal proofs) |
+| `make mutants` | each row of `dv/mutants/mutants.tsv` on a copy of the RTL against its test, equivalent rows proved again with eqy |
+| `make targets` | target 2, kept out of `make test` for its run time |
+| `make synth`, `make pnr`, `make gates` | synthesis, layout and gate-level checks, outside CI |
+
+Most top-level tests run on an eight-node build with every feature (`top_small`). The 64-node
+build runs the tests that need the full ring: targets 1 and 4, the scan and memory-test
+operations of the example configuration (specification, section Example configuration), random
+three-port traffic and one random run. The top-level images link the node as a library that
+Verilator builds once per pair of node parameters (verification plan, section Test builds).
 
 The test cores of the scan tests are written in `dv/tests/cases/cores`, synthesized with Yosys
-and stitched into scan chains at build time, and their expected responses are computed at build
-time with kyupy 0.0.5 in a virtual environment in the build folder. The requirements name kyupy
-0.0.6, which PyPI does not serve for Python 3.11 here, so the nearest served version is used.
+and stitched into scan chains at build time, and their expected responses are computed with
+kyupy 0.0.5 in a virtual environment in the build folder. The requirements name kyupy 0.0.6,
+which PyPI does not serve for Python 3.11 here, so the nearest served version is used.
 
 ## Measured results
 
@@ -108,178 +117,225 @@ time with kyupy 0.0.5 in a virtual environment in the build folder. The requirem
 | --- | --- | --- | --- |
 | 1. Ingress to node k | exactly k+3 cycles | k+3 for every k from 0 to 63, with 0 and 8 nodes bypassed | `make test` (`top_latency`) |
 | 1. STATUS packet to egress | within 70 cycles | 68 cycles, with 0 and 8 nodes bypassed | `make test` (`top_latency`) |
-| 2. Scan payload fraction over 200 patterns | at least 95% | 99.84% (2,469,888 of 2,473,892 words) for the example configuration with compare on at 64 nodes on this version's RTL (2.47 million cycles, 2.4 hours on a shared machine); the eight-node build gives the same word counts | `make targets` (`top_efficiency`, `top_efficiency_small`) |
+| 2. Scan payload fraction over 200 patterns | at least 95% | 99.84% (2,469,888 of 2,473,892 words) for the example configuration with compare on, at eight nodes | `make targets` (`top_efficiency_small`) |
 | 3. BIRA repair rate | at least 99% of 10,000 maps | 10,000 of 10,000 maps (100.00%), and 2,000 of 2,000 maps with a failing applied spare, against two exhaustive allocators | `make test` (`bira_target3`) |
 | 4. Repair load | within 4,096 cycles | 3,509 cycles for a full array of 652 merges at 64 nodes in the top-level testbench (`FUSE_LOAD_CYCLES` reads 3,567); 3,568 cycles to the last merge returning at the 12-cycle read latency in the fuse testbench | `make test` (`top_fuse_target4`, `fuse_target4`) |
 
-The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and with the sink
-held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876 cycles
-against a stall limit of 1,024 with no abort, at eight nodes (`top_axis_throughput`) and at 64
-nodes, where 972 words return in 972 cycles with at most 71 words in flight and no credit stall
-(`top_axis_throughput_64`), both in `make test`.
+Targets 1, 3 and 4 are printed by every `make test`, and the figures above are those of both CI
+runs below. The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and with the
+sink held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876
+cycles against a stall limit of 1,024 with no abort, at eight nodes (`top_axis_throughput`) and
+at 64 nodes, where 972 words return in 972 cycles with at most 71 words in flight and no credit
+stall (`top_axis_throughput_64`), both in `make test`.
 
-`make coverage` over the whole suite (133 tests, all four shipped builds and `top_small`
-merged) measured 99.68 % of the lines (4,037 of 4,050, 2 excluded) and 98.73 % of the branches
-(1,707 of 1,729) of the shipped RTL, against 90 % required, and 87 of the 89 cover properties of
-the bound checkers hit. The other two are listed in `dv/coverage/exclusions.txt` as not hit (see
-Known issues).
 
-A clean clone of this version passed `.ci/run` with an empty home folder in 47 minutes on an
-8-core machine that ran nothing else for most of the run. Lint, elab and test under one make took
-944 s from their common start (lint ended at 151 s and elab at 138 s; 133 passed, 0 failed, no
-known failure), then the mutants 280 s (27 killed, 1 proved equivalent, 2 waived), `make formal`
-92 s (17 tasks) and `make coverage` 1,513 s. This misses the aims of ten minutes for lint, elab
-and test and half an hour in all (see Known issues). The machine is slower than the one on
-which the previous version took 8.2 minutes for lint, elab, test, mutants and formal: the
-previous version's 64-node image ran `top_scan_example` here in 218 s, beside a coverage run,
-against 61 s there, and this version's image ran it in 202 s beside it. The top-level images are verilated into a few grouped C++ files each, because every
-generated file loads the precompiled header of the whole model before it compiles, and the
-64-node image and the node libraries are built before the other images so that the 64-node tests
-run beside those builds.
+Two clean clones of this release ran `.ci/run` with an empty home folder on an 8-core machine.
+The stages share one make, so each time below runs from the common start to the end of the
+stage, with the stage's own CPU time. The first run, on the RTL of this release, passed in 35.6
+minutes while other builds shared the machine for its first 20 minutes. The second, after the
+last changes to the ports model, ran on an otherwise idle machine and passed every stage but
+formal, where the fuse-load proof did not finish within its limit of 600 s (see `make formal`
+below).
+
+| Stage | First run: end, CPU time | Second run: end, CPU time |
+| --- | --- | --- |
+| lint | 273 s, 250 s, passed | 162 s, 225 s, passed |
+| elab | 329 s, 444 s, passed | 210 s, 424 s, passed |
+| test (`COVERAGE=1`) | 2,106 s, 9,916 s, 143 passed, 0 failed, 1 known | 1,999 s, 10,331 s, 144 passed, 0 failed |
+| formal | 314 s, 256 s, 19 tasks passed | 737 s, 805 s, `enf_fuse_load.prove` not finished |
+| mutants | 1,509 s, 3,355 s, passed | 1,351 s, 3,373 s, passed |
+| coverage | 2,128 s, 22 s, passed | 2,022 s, 23 s, passed |
+
+The known test of the first run (`top_ports_random_seed5`) passes after the ports-model
+changes. `make coverage` merged the files of all 144 tests over the four shipped builds and
+`top_small`: lines 99.68 % (4,027 of 4,040, 2 excluded) and branches 98.78 % (1,705 of 1,726)
+of the shipped RTL, against 90 % required, and 89 of 89 cover properties of the bound checkers
+hit. `make mutants`: 27 of 30 rows killed, 1 proved equivalent by eqy, 2 waived with their
+reasons in `dv/mutants/mutants.tsv`. `make formal`: nine property sets, 19 tasks. The same
+fuse-load proof took 24 s in the first run and 13 to 135 s in four runs by hand, so the slower
+`abc pdr` proofs now race two folds of their model with a limit of 1,200 s, and `make formal`
+then passed all 19 tasks in 2.4 minutes at four jobs (verification plan, section Formal
+proofs).
 
 ### Synthesis
 
 `make synth` takes the full-size default build through the synthesis step of the OpenROAD flow
 for ASAP7 (slang front end, `-noabc`), once for `enf_node` and once for the top with the node as
 a black box, because 64 flattened nodes are too large to time in one piece. OpenSTA times the
-node alone for its internal paths and writes a timing model of its ports, and then times the top
-with that model in every ring position, at the slow corner with `syn/enf_top.sdc` (`clk` at
-384 MHz, `tck` at 50 MHz). The gray pointers of the TAP FIFO into their synchronizers, and the
-FIFO words into the read register, are held to a maximum delay of one core period, the smaller
-of the two, with no hold check between the clocks. The flags that cross through single-bit
-synchronizers are false paths, and so is the core reset into the `tck`-side reset synchronizer
-of the FIFO's write side, which it clears asynchronously. Any other path between `clk` and `tck`
-is timed as a synchronous one. The step fails on a timer warning other than the library's own, a clock
-without a timed path, an unclocked register, a combinational loop, or a failing endpoint in a
-clock or among the TAP crossings. The last run took 11 minutes and printed:
+whole node alone for its internal paths, including those that cross between its always-on part
+and its partition and back within one cycle (status fill, node-register reads, a `CFG_COMMIT`
+write meeting a header), writes a timing model of the node's ports, and then times the top with
+that model in every ring position, at the slow corner with `syn/enf_top.sdc` (`clk` at 384 MHz,
+`tck` at 50 MHz). The gray pointers of the TAP FIFO into their synchronizers, and the FIFO words
+into the read register, are held to a maximum delay of one core period, the smaller of the two,
+with no hold check between the clocks. The flags that cross through single-bit synchronizers are
+false paths, and so is the core reset into the `tck`-side reset synchronizer of the FIFO's write
+side, which it clears asynchronously. Any other path between `clk` and `tck` is timed as a
+synchronous one. The step fails on a timer warning other than the library's own, a clock without
+a timed path, an unclocked register, a combinational loop, or a failing endpoint in a clock or
+among the TAP crossings. On this release's RTL it took 11 minutes and printed:
 
 | Figure | Value |
 | --- | --- |
-| Cells | 8,969,453 (64 nodes of 139,557, head and tail 37,869) |
-| Area | 1,156,219 um2 (64 nodes of 17,977.7 um2, head and tail 5,643.8 um2) |
-| Node, worst setup slack | +1,045 ps (BIRA allocator snapshot of lane 2), no failing endpoint |
-| `clk`, worst setup slack | +630 ps (into the scheduler's lane count), no failing endpoint |
+| Cells | 9,158,385 (64 nodes of 142,512, head and tail 37,681) |
+| Area | 1,173,075 um2 (64 nodes of 18,241.4 um2, head and tail 5,628.0 um2) |
+| Node, worst setup slack | +1,192 ps (into the test register of BIRA lane 0), no failing endpoint |
+| `clk`, worst setup slack | +814 ps (into the fuse record parser's buffer), no failing endpoint |
 | `tck`, worst setup slack | +5,911 ps, no failing endpoint |
 | TAP crossings, worst slack against the maximum delay | +2,271 ps (a FIFO word into the read register), 41 endpoints, none failing |
 
-The total negative slack of every clock is zero. Hold timing is not checked in synthesis. These
-figures are from the RTL before the change that lets a `CFG_COMMIT` write reach a header of its
-own cycle, which adds a 2:1 multiplexer in front of the node's group match and header decode,
-and before the head and tail units moved into `enf_head`. `make synth` has not been run again
-since.
+The total negative slack of every clock is zero. Hold timing is checked in layout, not in
+synthesis.
 
 ### Layout
 
 `make pnr` runs the stock OpenROAD flow for ASAP7 to a routed layout at the WC and BC corners,
 from `syn/config.mk` and `syn/enf_top.sdc`, and `syn/pnr_report.sh` reads each piece's reports
-and fails on a missing report, corner or line it cannot parse, and on any violation. Because the
-block is far above 40,000 cells, it is laid out in pieces, each under 40,000 cells: the head
-(`enf_head`, every unit of the top outside the node ring), and the node as five pieces, the
-always-on part (`enf_pnr_aon`: router, control-ring stop, node and repair registers,
-interrupts), the scan path (`enf_pnr_scan`), the memory test (`enf_mbist`), one BIRA lane of
-four (`enf_bira`) and the result store with the status pages and repair actions
-(`enf_pnr_store`). Each piece takes `clk` at 384 MHz and `tck` at 50 MHz and the port budget of
-520 ps maximum and 50 ps minimum from the same SDC. No piece has reached a routed layout yet (see
-Known issues). The best figures so far:
+and fails on a missing report, corner or line it cannot parse, and on any violation. The block
+is far above 40,000 cells, so it is laid out unit by unit, each piece a module of the design
+under 40,000 cells: the head (`enf_head`, every unit of the top outside the node ring), and
+from the node the always-on part (`enf_node_aon`), the scan host with the configuration
+(`enf_node_scan`), the memory test with collars and memory fail log (`enf_mbist`), one BIRA
+lane of four (`enf_bira`) and the result store with the status pages and repair actions
+(`enf_node_store`). `make pnr PIECES="scan mbist"` runs a subset. Every piece takes `clk` at
+384 MHz and `tck` at 50 MHz, and every port a maximum delay of 520 ps and a minimum of 50 ps
+against a clock whose latency is the piece's own clock insertion delay at that corner, because
+the registers on the other side of a port sit on the same balanced clock tree. Placement is
+timing- and routability-driven, and timing is repaired after the clock tree and after global
+route, with a hold margin of 20 ps. Pieces with many ports for their cells get a larger core
+(`syn/config.mk` gives each utilization with its reason).
 
-| Piece | Cells (synthesis) | State | Best figures |
-| --- | --- | --- | --- |
-| head | 37,820, 5,642 um2 | detailed routing stopped in its second iteration | after global route, worst setup slack +197 ps and worst hold slack +27.9 ps over both corners, 51,417 instances after the clock tree; the router left 10,096 violations after its first iteration and 6,919 at 70 % of its second, after 1 hour 40 minutes on four cores |
-| aon | 8,845, 1,240 um2 | stopped in the repair after the clock tree, twice | hold -21 ps after 17,143 hold buffers |
-| scan, mbist, bira, store | about 25,000, 37,000, 13,600 and 28,000 | not run | |
+| Piece | Cells | Area (um2) | Setup WNS/TNS WC (ps) | Hold WNS/TNS WC (ps) | Setup WNS/TNS BC (ps) | Hold WNS/TNS BC (ps) | Nets routed, unrouted | DRC | Run time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| head | 39,677 | 5,901.8 | +368.9 / 0 | +38.9 / 0 | +1,089.4 / 0 | +3.8 / 0 | 39,919, 0 | 0 | 104 min |
+| aon | 19,053 | 2,135.7 | +824.0 / 0 | +34.6 / 0 | +1,265.5 / 0 | +24.3 / 0 | 20,462, 0 | 0 | 29 min |
+| scan | 26,894 | 3,550.0 | +940.1 / 0 | +34.6 / 0 | +1,357.7 / 0 | +26.1 / 0 | 26,836, 0 | 0 | 63 min |
+| mbist | | | | | | | | | stopped by hand in detailed routing (see Known issues) |
+| bira | 16,130 | 1,825.6 | +587.2 / 0 | +47.0 / 0 | +1,583.2 / 0 | +36.3 / 0 | 17,996, 0 | 0 | 24 min |
+| store | | | | | | | | | not run (see Known issues) |
+
+Cells are counted after layout, with buffers and tie cells. Run times are on four cores of an
+8-core machine that ran other builds beside them. The scan piece was laid out from this
+release's RTL before the last clean-up of the node package, which changes no logic in it. The head, aon and BIRA pieces were laid out from the RTL of the node split, after
+which the head and the BIRA lane did not change. The always-on part has since renamed two
+internal wires and takes the store's slots and the BIRA verdicts as the partition sends them,
+instead of widening them with zeros, and it was not laid out again. `syn/pnr_report.sh` printed
+the figures of each run.
+
+The node was split at its power boundary so that its pieces are modules of the design. The
+signals between the partition and the always-on part went from 3,563 bits to 1,411 bits
+(partition to always-on) and from 1,347 to 1,364 bits (always-on to partition), counted from the
+port lists, because the status pages now select one 32-bit word in the partition for each read
+port instead of taking whole logs across. Two buses wider than 64 bits still cross, both of
+them 32 memories of 38 bits (1,216 bits): the result store's pending slots into the repair
+registers, because a soft repair merges every memory's slots in one cycle, and the applied
+repair registers into the BIRA lanes, because each lane looks up the applied slots of the
+memory that it starts in the cycle it starts. In no piece are the isolation (`enf_node_iso`,
+1,411 two-input AND functions) and the node's own wiring, which holds no cells.
 
 ### Gate-level checks
 
 `make gates` synthesizes the top flattened, with its node, at `NODE_COUNT` 1 through the flow's
 synthesis (`syn/config.mk` with `SYN_NODE_COUNT`). `make gates-test` runs `top_unicast` on that
 netlist in Verilator with the cells' Liberty functions, and `make gates-reset` starts the
-netlist from unknown values in Icarus with the ASAP7 cell models. The last run, on the RTL before
-the configuration-commit change and on two cores of a shared machine, printed:
+netlist from unknown values in Icarus with the ASAP7 cell models. On this release's RTL it
+printed:
 
 | Figure | Value | Make target |
 | --- | --- | --- |
-| Cells | 174,951 (20,512 flops, 2 register-file macros), 23,278.6 um2, 22.6 minutes | `make gates-synth` |
-| `top_unicast` on the netlist | passed (248 cycles, 225 checks, 7 packets); fails on a scratch copy of the netlist with one hop-register output inverted | `make gates-test` |
-| Control outputs after reset from X | 204 bits known in each of 200 cycles after release, no settling cycle allowed | `make gates-reset` |
-| Verilator image | 18 to 22 minutes in Verilator (7 GB), 12 minutes of C++ at `-O0` | `make gates-test` |
+| Cells | 173,373 (20,530 flops, 2 register-file macros), 23,169.9 um2, 11 minutes | `make gates-synth` |
+| `top_unicast` on the netlist | passed (248 cycles compared, 226 checks, 7 returned packets and 1 dropped packet checked) | `make gates-test` |
+| Control outputs after reset from X | 204 bits known in each of 200 cycles after release, no settling cycle allowed, no unknown data output sample | `make gates-reset` |
+
+The whole of `make gates` took 30 minutes on a shared 8-core machine. An earlier version of the
+gate-level test was shown to fail on a scratch copy of the netlist with one hop-register output
+inverted; that was not repeated on this netlist.
 
 ## Known issues
 
+- Two layout pieces have no routed layout. The memory test (`enf_mbist`) was stopped by hand
+  in its second detailed-routing iteration to free the machine for CI, with 17,551 router
+  violations after the first iteration and 13,321 at 60 % of the second, after 64 minutes of
+  detailed routing on four cores; a run stopped by hand gives no figure. The result store
+  (`enf_node_store`) has not been run on the split node.
+- The head meets hold at the fast corner by +3.8 ps, inside the 20 ps margin that the hold
+  repair aims at, though not negative.
+- Each layout piece is timed alone against the port budget. The paths that leave a piece and
+  come back within one cycle (status fill, node-register reads, a `CFG_COMMIT` write meeting a
+  header) are timed end to end only by `make synth`, on the whole node at the slow corner, so
+  their hold and their routed delay are not checked across pieces.
 - Target 2 is measured by `make targets`, not by `make test`. Its 200 patterns are 2.47 million
   bus cycles, about fifteen minutes at eight nodes and hours at 64, which does not fit the CI
-  time. `make test` runs the same example configuration at 64 nodes for a few patterns
+  time. The 64-node row (`top_efficiency`) took 2.4 hours on an earlier version, which gave
+  99.84 % and the same word counts as the eight-node row, and was not run on this release's RTL.
+  `make test` runs the example configuration at 64 nodes for a few patterns
   (`top_scan_example`) and checks its results, but does not print the payload fraction.
-- No layout piece has been routed to the end, so no piece shows the release figures (every net
-  routed, no DRC violation, no negative slack at WC and BC). The head's detailed routing was
-  stopped in its second iteration with 6,919 violations left, to free the machine for the
-  tests. The always-on node piece misses hold by 21 ps after two attempts: its minimum input
-  delay of 50 ps is taken against the ideal clock, while the piece's own clock tree arrives
-  about 270 ps later at BC, so every register fed from a port needs about 220 ps of delay
-  cells, more than the repair's buffer limit allows. The port budget has to say how the
-  minimum delay accounts for clock insertion before the node pieces can meet hold. The scan, memory-test, BIRA and result-store pieces have
-  not been run, and the glue logic of `enf_node` itself (about 4,000 cells) is in no piece.
-- `make gates` has not been run since the head and tail units moved into `enf_head`. Its ring
-  probes now take the head's path, which has been read but not run.
 - The gate-level check runs one test (`top_unicast`) at one node. The bound checkers are left
   out, because the netlist no longer has the modules they bind to, the hop monitors sit on flops
   found by name, and a test that forces the node enable vector fails on the netlist.
-- Two cover properties are hit by no test and are listed as such in
-  `dv/coverage/exclusions.txt`: `c_overflow_at_start` of the repair command queue (a repair
-  command that meets a full queue in the cycle in which the oldest command starts) and `c_wait`
-  of the fuse load (a fuse read that waits for the fuse controller, which the load may never
-  cause). The repair command queue's overflow in that cycle is proved by `make formal`, but no
-  simulation reaches it.
-- `.ci/run` took 47 minutes on the machine of the last measurement, against the aims of ten
-  minutes for lint, elab and test (944 s there) and half an hour in all. `make coverage` runs
-  the whole suite again with coverage, which cost 1,513 s, about one and a half times the test
-  step, and the 64-node `top_mbist_example` with coverage is its longest chain. The run has not
-  been timed on the machine of the earlier 8.2-minute figure.
+- `.ci/run` took 33.7 minutes at best (second run above) against the aim of half an hour, and
+  its lint, elab and test took 33.3 minutes against the aim of ten minutes. The stages of the
+  first run spent 14,243 s of CPU time in all, 29.7 minutes on eight cores even with every core
+  busy, and the suite on the coverage images alone about 10,000 s in both runs. The 64-node tests with coverage
+  (`top_mbist_example` 598 s, `top_scan_example` 415 s, `top_random_seed1` 373 s,
+  `top_fuse_target4` 349 s) are the longest. This is the second attempt that misses the aim.
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
-  design needs about 18 GB in Yosys.
-- The top-level images and the node, node-register and scan-host testbenches simulate the
-  node through the library wrapper that Verilator writes (`--lib-create`), not as part of one
-  model. The node's RTL, checkers and random initial state are the same.
-- Verilator's checks on the flattened design (case coverage, latches, ordering, combinational
-  loops, reset use) see the ring-sized units of the default build (ingress, register block,
-  scheduler, fuse side) at eight nodes only. The 64-node default build is linted by Verilator
-  through elaboration, and by slang in full.
-- The node testbench's random traffic runs with no memory present. Memories and the scheduler
-  grant are checked there only by the directed `node_memories` sessions (one full, one stopped
-  by a disable), because the specification gives the end of a session with memories only as a
-  lower bound. It sends broadcast writes to partition registers only while every partition is
-  powered and settled, because the one error bit of a broadcast cannot show which node took the
-  write, and it holds headers out of a node's power-on window.
-- No test has seen a partition answer an access within the three cycles after power-on in which
-  either answer is allowed, so a write taken in that window is not exercised.
-- The node testbench's own model still applies a `CFG_COMMIT` write after a header of the same
-  cycle and accepts one in the cycle after a CFG trailer, as the node did before. Its random
-  traffic does not reach these cases. The top-level model and `top_cfg_window` follow the
-  specification.
-- The top-level memory model ends an empty MBIST session that a disable stops with no error,
-  while the specification and the node record error 7. No top-level test reaches that case; the
-  node testbench checks it.
+  design needs about 18 GB in Yosys. Verilator's checks on the flattened design (case coverage,
+  latches, ordering, combinational loops, reset use) see the ring-sized units of the default
+  build (ingress, register block, scheduler, fuse side) at eight nodes only. The 64-node default
+  build is linted by Verilator through elaboration, and by slang in full.
+- The top-level images and the node, node-register and scan-host testbenches simulate the node
+  through the library wrapper that Verilator writes (`--lib-create`), not as part of one model.
+  The node's RTL, checkers and random initial state are the same.
+- The specification does not give the length of a repair command to the cycle, so the
+  reference model keeps the end of a running command as a window. Its earliest end follows the
+  control ring's access rate for an analyze and the bits actually pulsed for a burn, and a
+  command that ends earlier fails the test. `FUSE_STATUS` busy and `BIST_STATUS` are compared in
+  full outside the windows. After a command, grants have no known cycle until the scheduler is
+  idle, and meanwhile only the scheduler pointer of `BIST_STATUS` is compared. The window of a
+  load counts every record word of a block as read, while the loader stops at a slot mask of
+  zero, so its earliest end can lie after the design's (65 cycles in `top_fuse_images`). No test
+  compares `FUSE_STATUS` near the end of such a load.
+- The reference model settles a stopped MBIST session when the next word reaches the node, and
+  fails the test when it cannot yet tell whether the node was granted early enough to have a
+  record by the stop. A test must therefore send a word within a few cycles of a stop at a node
+  past node 11.
 - A fuse header that a core reset cut short is walked over as one word, so each such reset costs
   one word of the array. A header with a reserved bit, or with the done bit beside a wrong
   complement, stops a load with `header_error`, and burns are refused until a load finds no such
   header. The eFuse model blows the bit of a pulse that a reset cuts, or leaves it clear, at
   random (`top_fuse_cut_blow`), and knows no marginal bit.
-- The reference model does not time a running repair command: a command from a CTRL packet that
-  meets no session runs at once in the model. An overflow behind a command that is still running
-  is therefore checked only through `COMMAND` writes (`top_fuse_queue`), and `COMMAND` writes
-  bypass the model's queue.
 - The reference model decides ring ownership, the ownership errors and `axis_in_tready` under
   the credit rule, and checks them under random traffic (`top_ports_random`). It accepts either
-  outcome where the specification leaves one free: a test-port word that a lock to another port
-  refuses while no port owns the ring, `axis_in_tready` in the grant cycle, and a credit
-  returned in the cycle before the ready decision. It compares every `TAPSTATUS` read except the
-  ownership bit, which the specification lets lag by a few `tck` periods. A TAP word with a bad
-  header that the ingress discards is not seen at node 0, so a `TAPSTATUS` read after one would
-  count it as still held, and no test reads `TAPSTATUS` after such a word. A Capture-DR of
-  `TAPSTATUS` comes at least 11 `tck` edges after an Update-DR of PACKET, because an IR scan
-  separates them, so a level that counted a new word only some edges after its Update-DR would
-  not be caught. When a `CONTROL` or `RELEASE_TIME` write takes effect for ownership, and
-  whether an ingress-made trailer spends a credit, are taken from the model's reading of the
-  specification and are not stated there to the cycle.
+  answer only where the specification leaves one free: `axis_in_tready` in the grant cycle, and
+  the edge of a TAP word whose Update-DR falls on a `clk` edge. The specification gives no delay
+  for the abort that a TCK reset sends to the ingress, so the model ends a TAP discard at the
+  latest edge a two-flop synchronizer allows, and a design with a shorter delay that granted
+  another port in between would fail a test that it meets. Only directed tests reach that case.
+  The controller frame's order against a drop is checked for frame words 1 to 5.
+- The reference model compares every `TAPSTATUS` read except the ownership bit, which the
+  specification lets lag by a few `tck` periods. A TAP word with a bad header that the ingress
+  discards is not seen at node 0, so a `TAPSTATUS` read after one would count it as still held,
+  and no test reads `TAPSTATUS` after such a word. A Capture-DR of `TAPSTATUS` comes at least 11
+  `tck` edges after an Update-DR of PACKET, because an IR scan separates them, so a level that
+  counted a new word only some edges after its Update-DR would not be caught. After an Update-DR
+  whose outcome the specification leaves open, the level and the dropped bit are not compared
+  until the next reset, and no test reaches that case.
+- The node testbench's random traffic with memories (`node_random_memories`) holds fuse merges,
+  `REPAIR_CLEAR` and `STORE_REMOVE` away from sessions, takes the memories as cleared at a
+  power-off, and leaves node interrupt bits 1 and 2 open through a session. It does not catch a fault in the
+  lane order of two lanes that free in one cycle. It compares the last command error code and
+  count only four cycles after a command, so the cycle in which a refusal shows is not checked,
+  and a REPAIR trailer and an `ACTION` write refused in one cycle were not reached. Its SRAM
+  model draws a random number at the first clock edge for the memories not read then, so every
+  seed depends on the design's random initial state, and a change of hierarchy or flops gives a
+  seed another stimulus.
+- Where a `CFG_COMMIT` write and a CFG trailer at the next edge both act, the node testbench
+  leaves interrupt bit 4 open, and also the configuration bits of a status word written at the
+  commit's own edge, although the specification decides both.
+- The node answers every partition access in the three cycles after power-on in which the
+  specification allows either answer with the error bit (`node_power_window`, 72 accesses), so a
+  write taken in that window is never seen.
 - The egress credit loop is proved with a one-stage ring only, and the return of every credit
   within `NODE_COUNT`+103 cycles is checked in simulation, not proved. The TAP bridge FIFO is
   proved at four words with synchronizers that capture settled values.
@@ -287,16 +343,6 @@ the configuration-commit change and on two cores of a shared machine, printed:
   list. The next STREAM reports the lost pattern unobserved, and the one before it shows only in
   the ingress header-error count and last-error header (`top_scan_lost_both`), so the tester must
   take it as lost from the refused STREAM.
-- While MBIST sessions run, `BIST_STATUS` is compared in full as long as the model knows the
-  cycle of every grant. After a session is stopped, or after a repair command has held the
-  grants, grants have no known cycle until the scheduler is idle again. Meanwhile only the
-  scheduler pointer is compared, and a session stopped by a disable before its grant leaves the
-  pointer unchecked.
-- The memory model takes a disable that comes after the last memory's end, before the test
-  reads the node, as a stop. The model's rule for that case does not take effect, so
-  `top_mbist_power` checks the design's MBIST state there against values written into the test
-  from the specification, not against the model, and the test sets the lanes of a stopped
-  session from its own schedule.
 - The BIRA's failed-spare rule and its checker assume two spares of each kind.
 - In simulation a reset net that starts low has no falling edge, so its flops reset only at their
   first clock edge. The testbench clocks the TAP three times with both resets low at power-up,
@@ -304,11 +350,11 @@ the configuration-commit change and on two cores of a shared machine, printed:
   the first clock edge inside a reset, so a checker whose first reset holds no clock edge stays
   off until the next reset.
 - Some assertions cannot fail as the RTL is written (for example `a_one_strobe` and
-  `a_strobe_busy` of the REPAIR action checker, and the pass-through checks of the AXI4-Stream
-  input), and `a_absent_node_at_once` can only fire in builds with fewer than 64 nodes.
+  `a_strobe_busy` of the REPAIR action checker, `a_request_held` of the fuse load checker, whose
+  read `make formal` proves never to wait, and the pass-through checks of the AXI4-Stream input),
+  and `a_absent_node_at_once` can only fire in builds with fewer than 64 nodes.
 - Mutant rows m005 and m013 are waived as equivalent by reasoning; m029 is proved equivalent by
-  eqy in `make mutants`. A row whose test runs past 300 s counts as survived. The mutant
-  runner gives Verilator's unchanged output files their old times back, so that only the C++
-  files a fault changes are compiled again, and it takes two files that differ only in whole-line
+  eqy in `make mutants`. A row whose test runs past 300 s counts as survived. The mutant runner
+  gives Verilator's unchanged output files their old times back, so that only the C++ files a
+  fault changes are compiled again, and it takes two files that differ only in whole-line
   comments as unchanged.
-- kyupy 0.0.5 is used instead of 0.0.6 (see Use).
