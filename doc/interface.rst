@@ -2914,10 +2914,17 @@ Test-Logic-Reset with BYPASS selected, empties the FIFO and clears the
 word-dropped bit. A TAP bridge packet in flight on the ring is closed with a
 bad trailer (error 9), and the TAP bridge's ownership is released in the next
 cycle without the release time. The core side discards the words of the FIFO.
-Every TCK reset reaches the ingress as a one-cycle abort pulse after the
-synchronizer delay, and the ingress acts on it only while the TAP bridge owns
-the ring. One or two words can still transfer to the ingress during that delay,
-before the abort. The core domain is otherwise not affected.
+The TAP bridge marks Test-Logic-Reset in a ``tck`` flop, which is set when
+``trst_n`` falls and at the ``tck`` edge that enters Test-Logic-Reset, and
+cleared at the ``tck`` edge that leaves it. The flag passes two synchronizer
+flops in the core domain. Let edge e be the first ``clk`` edge that samples it
+high. The ingress receives a one-cycle abort pulse in cycle e+1, so a TAP word
+can still transfer to the ingress at edge e+1 and earlier, and never at edge
+e+2. The ingress acts on the pulse only while the TAP bridge owns the ring. The
+ownership then ends at edge e+2, and another port can be granted from cycle e+2
+on. A flag that rises at a ``clk`` edge can be sampled first at that edge or at
+the next. A TCK reset that comes while the flag is still high gives no new
+pulse. The core domain is otherwise not affected.
 
 Partition power
 ---------------
