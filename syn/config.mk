@@ -54,7 +54,7 @@ export POST_FINAL_REPORT_TCL = $(ENF_HOME)/syn/pnr_corners.tcl
 # edge tracks of M4 and M5 two tracks apart (about 0.03 um of core side for every port bit)
 PNR_UTILIZATION_enf_node_aon = 8
 PNR_UTILIZATION_enf_node_store = 10
-PNR_UTILIZATION_enf_mbist = 25
+PNR_UTILIZATION_enf_mbist = 20
 PNR_UTILIZATION_enf_bira = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(SYN_TOP)),40)
 
@@ -62,5 +62,10 @@ export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(SYN_TOP)),40)
 # left after its first pass, so its cells are spread over a larger core
 PNR_UTILIZATION_enf_head = 30
 PNR_DENSITY_enf_head = 0.4
+
+# the memory test's router left about 17,000 violations after its first pass at 25 % and a
+# density of 0.5 and still 13,000 in its second, so its cells are spread over a larger core at
+# a lower density
+PNR_DENSITY_enf_mbist = 0.35
 export PLACE_DENSITY = $(or $(PNR_DENSITY_$(SYN_TOP)),0.5)
 endif
