@@ -690,6 +690,14 @@ package node_model_pkg;
     longint cfg_stage_edge;
     bit stage_error_before;
 
+    // configuration and interrupt bit 4 from before the last staged commit
+    logic [WordWidth-1:0] cfg_before[3];
+    bit valid_before;
+    bit irq_status_before;
+    bit irq_known_before;
+    longint irq_settle_before;
+    bit ring_fill;
+
     // configuration in force for the packet at the node
     int mode;
     int width;
@@ -791,6 +799,8 @@ package node_model_pkg;
     bit action_unsure;
     longint session_edge;
     longint stop_edge;
+    longint mbist_trailer_edge;
+    longint repair_trailer_edge;
     longint error_edge;
     error_kind_e error_kind;
     action_error_t action_errors[$];
@@ -857,6 +867,9 @@ package node_model_pkg;
       cfg_packet_edge = -100;
       cfg_stage_edge = -100;
       stage_error_before = 1'b0;
+      cfg_before = '{default: '0};
+      valid_before = 1'b0;
+      ring_fill = 1'b0;
       mode = 0;
       held_index = '0;
       held_valid = 1'b0;
@@ -908,6 +921,8 @@ package node_model_pkg;
       action_unsure = 1'b0;
       session_edge = -1000;
       stop_edge = -1000;
+      mbist_trailer_edge = -1000;
+      repair_trailer_edge = -1000;
       error_edge = -1000;
       error_kind = ERROR_STOP;
       action_errors.delete();
@@ -1086,9 +1101,11 @@ package node_model_pkg;
       end
       if (now < repair_change_edge + IrqSettle) free.repair_pending = 1'b1;
       if (memories != null) memory_status(now, status, free);
-      if (now == cfg_stage_edge) begin
-        free.config_valid = 1'b1;
-        free.config_error = 1'b1;
+      // a STATUS word in the hop register in the cycle after the commit write still shows the
+      // configuration before it, while a register read of that cycle shows the new one
+      if (now == cfg_stage_edge && ring_fill) begin
+        status.config_valid = valid_before;
+        status.config_error = stage_error_before;
       end
       care = ~free;
       return status;
@@ -1217,8 +1234,8 @@ package node_model_pkg;
           case (word_number)
             1: word = node_word(now, care);
             2, 3, 4: begin
-              word = cfg_words[word_number-2];
-              if (now == cfg_stage_edge) care = '0;
+              word = now == cfg_stage_edge && ring_fill ? cfg_before[word_number-2] :
+                  cfg_words[word_number-2];
             end
             5: begin
               word[11:0] = held_index;
@@ -1270,7 +1287,7 @@ package node_model_pkg;
               word[7] = mbist_done;
               word[12:9] = last_error;
               word[23:16] = 8'(error_count);
-              if (now < command_edge + CommandWindow) care = '0;
+              if (now < command_edge + CommandWindow) care[7:6] = '0;
               if (memories != null) begin
                 word[2:0] = 3'(memories.lanes_requested);
                 word[5:3] = 3'(memories.lanes_granted);
@@ -1825,11 +1842,16 @@ package node_model_pkg;
       end
     endfunction
 
-    function void action_request(input logic [WordWidth-1:0] data, input longint now);
+    // an APB write beside a REPAIR or MBIST trailer of its cycle is refused, even when the packet
+    // itself is refused
+    function void action_request(input logic [WordWidth-1:0] data, input bit packet,
+                                 input longint now);
       int unsigned code;
       note($sformatf("action %h at %0d", data, now));
       code = 0;
       if (in_session(now)) code = 2;
+      else if (!packet && now == mbist_trailer_edge) code = 2;
+      else if (!packet && now == repair_trailer_edge) code = 4;
       else if (now == action_edge + 1) code = 4;
       else if (data[31:4] != '0 || data[3:0] > 4'd3) code = 6;
       if (code != 0) begin
@@ -2033,7 +2055,9 @@ package node_model_pkg;
                   care = '1;
                   unavailable_fills++;
                 end else if (match) begin
+                  ring_fill = 1'b1;
                   out_word.data = node_word(now, care);
+                  ring_fill = 1'b0;
                   status_fills++;
                 end
               end
@@ -2045,7 +2069,9 @@ package node_model_pkg;
                   care = '1;
                   unavailable_fills++;
                 end else begin
+                  ring_fill = 1'b1;
                   out_word.data = page_word(page, slot, now, care);
+                  ring_fill = 1'b0;
                   page_fills[page]++;
                 end
               end
@@ -2086,16 +2112,23 @@ package node_model_pkg;
             unique case (header.opcode)
               OP_CFG: begin
                 if (word.trailer_ok && seen == 3'b111) begin
+                  if (cfg_stage_edge == now) discard_commit(now);
                   commit_config(shadow, now);
                   cfg_packet_edge = now;
-                  if (cfg_stage_edge == now) trailer_after_commit(now);
                 end
               end
               OP_STREAM, OP_CAPTURE: scan_trailer(word.trailer_ok, now);
-              OP_MBIST: if (word.trailer_ok) mbist_request(now);
+              OP_MBIST:
+              if (word.trailer_ok) begin
+                mbist_trailer_edge = now;
+                mbist_request(now);
+              end
               OP_REPAIR: begin
                 // the action would run in the first cycle of the partition reset
-                if (word.trailer_ok && power_history[1]) action_request(command_words[0], now);
+                if (word.trailer_ok && power_history[1]) begin
+                  repair_trailer_edge = now;
+                  action_request(command_words[0], 1'b1, now);
+                end
                 else if (word.trailer_ok) note($sformatf("action lost to a power-off at %0d", now));
               end
               default: ;
@@ -2169,7 +2202,10 @@ package node_model_pkg;
         default: begin
           if (register >= 16 && register <= 31) begin
             word = page_word(data[3:0], register - 15, now, care);
-            if (power_unsure(now) || now < enable_change_edge + PowerWindow) care = '0;
+            // the command error code and count do not depend on the enable
+            if (power_unsure(now)) care = '0;
+            else if (now < enable_change_edge + PowerWindow)
+              care &= data[3:0] == 4'd4 && register == 16 ? 32'h00FF_1E00 : '0;
           end else if (register >= 64) begin
             word = repair_word((register - 64) / 2, register % 2 == 1);
             if (memories != null && register % 2 == 1 && !flag_settled((register - 64) / 2, now))
@@ -2212,7 +2248,7 @@ package node_model_pkg;
         8, 9, 10: cfg_stage[register-8] = data;
         11: if (data[0]) stage_commit(now);
         12: begin
-          if (power_history[1]) action_request(data, now);
+          if (power_history[1]) action_request(data, 1'b0, now);
           else note($sformatf("action write lost to a power-off at %0d", now));
         end
         13: begin
@@ -2225,22 +2261,22 @@ package node_model_pkg;
       endcase
     endfunction
 
-    // A commit write followed by the trailer of the next cycle leaves the staged configuration in
-    // force for one cycle that holds no header. Whether config_error shows it for that cycle is
-    // not given to the cycle, so interrupt bit 4 is left open where the two readings differ.
-    function void trailer_after_commit(input longint now);
-      bit stage_legal;
-      bit rise_in_between;
-      bit rise_at_trailer;
+    // A commit write that reached the node in the cycle before a CFG trailer in its hop register
+    // is discarded, so the model takes back the commit that it applied before the word of this
+    // edge. Interrupt bit 4 then rises only for a refused packet after a legal configuration.
+    function void discard_commit(input longint now);
+      note($sformatf("commit discarded for the CFG trailer at %0d", now));
       commits_under_trailer++;
-      stage_legal = cfg_legal(cfg_stage[0], cfg_stage[1], cfg_stage[2]);
-      rise_in_between = (!stage_error_before && !stage_legal) || (stage_legal && config_error);
-      rise_at_trailer = !stage_error_before && config_error;
-      if (rise_in_between != rise_at_trailer) begin
-        note($sformatf("interrupt bit 4 open after a commit and a trailer at %0d", now));
-        irq_known[4]  = 1'b0;
-        irq_settle[4] = now;
-      end
+      stage_commits--;
+      cfg_commits--;
+      if (config_error) cfg_refusals--;
+      cfg_words = cfg_before;
+      config_valid = valid_before;
+      config_error = stage_error_before;
+      irq_status[4] = irq_status_before;
+      irq_known[4] = irq_known_before;
+      irq_settle[4] = irq_settle_before;
+      cfg_stage_edge = -100;
     endfunction
 
     // A commit write latched at edge t reached the node in cycle t-1, the cycle of a CFG trailer
@@ -2253,6 +2289,11 @@ package node_model_pkg;
         return;
       end
       stage_error_before = config_error;
+      cfg_before = cfg_words;
+      valid_before = config_valid;
+      irq_status_before = irq_status[4];
+      irq_known_before = irq_known[4];
+      irq_settle_before = irq_settle[4];
       commit_config(cfg_stage, now);
       cfg_stage_edge = now;
       stage_commits++;

@@ -46,6 +46,17 @@ module tb_node;
   } pending_read_t;
 
   typedef struct {
+    longint         edge_number;
+    enf_ctrl_word_t access;
+  } timed_access_t;
+
+  // a command error that a read of page 4 word 1 shows from a given cycle on
+  typedef struct {
+    longint     cycle;
+    logic [3:0] code;
+  } error_step_t;
+
+  typedef struct {
     logic [WordWidth-1:0] slice;
     logic [WordWidth-1:0] chain;
     logic [WordWidth-1:0] capture;
@@ -149,6 +160,8 @@ module tb_node;
   int unsigned irq_checks;
   int unsigned repair_checks;
   enf_dv_pkg::enf_mem_context memory_context;
+  bit collect_reads;
+  enf_ctrl_word_t read_log[$];
   longint last_mbist_edge;
   int unsigned held_repair_accesses;
 
@@ -1095,6 +1108,10 @@ module tb_node;
       compare_outputs();
       memory_content();
       tail.collect(ring_word[NodeTotal], rst_n);
+      if (collect_reads && rst_n && ctrl_word[NodeTotal].valid &&
+          ctrl_word[NodeTotal].op == CTRL_RING_READ) begin
+        read_log.push_back(ctrl_word[NodeTotal]);
+      end
       apply_events();
       drive_next();
     endtask
@@ -2374,6 +2391,407 @@ module tb_node;
       defer_headers  = 1'b0;
       short_captures = 1'b0;
     endtask
+
+    // control-ring accesses latched by node 0 at the given edges, in edge order, with idle cycles
+    // between them; a later access on an edge already taken is dropped
+    function void place_accesses(input timed_access_t list[$]);
+      longint last_edge;
+      list.sort(item) with (item.edge_number);
+      last_edge = -1;
+      foreach (list[i]) begin
+        if (list[i].edge_number == last_edge) continue;
+        if (edge_count + 2 + ctrl_queue.size() > list[i].edge_number) begin
+          fail($sformatf("access for edge %0d placed too late", list[i].edge_number));
+          continue;
+        end
+        while (edge_count + 2 + ctrl_queue.size() < list[i].edge_number) ctrl_queue.push_back('0);
+        ctrl_queue.push_back(list[i].access);
+        last_edge = list[i].edge_number;
+      end
+    endfunction
+
+    // node 0 edge of an access that reaches the node of a slot in a cycle
+    function longint access_edge(input int unsigned slot, input longint cycle);
+      return cycle + 1 - slot;
+    endfunction
+
+    function timed_access_t timed(input longint edge_number, input enf_ctrl_ring_op_e op,
+                                  input int unsigned slot, input int unsigned addr,
+                                  input logic [WordWidth-1:0] data);
+      timed_access_t item;
+      item.edge_number = edge_number;
+      item.access = make_access(op, NodeIds[slot], addr, data);
+      return item;
+    endfunction
+
+    // reads of page 4 word 1 that reach the node in every cycle from first to last but the skipped
+    function void page4_reads(input int unsigned slot, input longint first, input longint last,
+                              input longint skipped[$], inout timed_access_t list[$]);
+      for (longint cycle = first; cycle <= last; cycle++) begin
+        if (cycle inside {skipped}) continue;
+        list.push_back(timed(access_edge(slot, cycle), CTRL_RING_READ, slot, 16, 32'd4));
+      end
+    endfunction
+
+    // The reads come back in order. Each read must show the count and last code of the errors
+    // whose cycle is at or before its own, on top of what the first read showed.
+    function void expect_error_steps(input int unsigned slot, input longint first,
+                                     input longint last, input error_step_t steps[$],
+                                     input longint skipped[$], input string what);
+      enf_ctrl_word_t response;
+      logic [7:0] base_count;
+      logic [3:0] base_code;
+      logic [7:0] count;
+      logic [3:0] code;
+      bit based;
+      based = 1'b0;
+      for (longint cycle = first; cycle <= last; cycle++) begin
+        if (cycle inside {skipped}) continue;
+        while (read_log.size() != 0 &&
+               !(int'(read_log[0].node) == NodeIds[slot] && read_log[0].addr == 7'd16)) begin
+          void'(read_log.pop_front());
+        end
+        if (read_log.size() == 0) begin
+          fail($sformatf("%s: no read for cycle %0d", what, cycle));
+          return;
+        end
+        response = read_log.pop_front();
+        literal_checks++;
+        if (!based) begin
+          base_count = response.data[23:16];
+          base_code = response.data[12:9];
+          based = 1'b1;
+        end
+        count = base_count;
+        code = base_code;
+        foreach (steps[i]) begin
+          if (steps[i].cycle > cycle) continue;
+          count++;
+          code = steps[i].code;
+        end
+        if (response.error !== 1'b0 || response.data[23:16] !== count ||
+            response.data[12:9] !== code) begin
+          fail($sformatf("%s: read in cycle %0d shows count %0d code %0d, expected %0d and %0d",
+                         what, cycle, response.data[23:16], response.data[12:9], count, code));
+        end
+      end
+    endfunction
+
+    function error_step_t step_at(input longint cycle, input int unsigned code);
+      error_step_t item;
+      item.cycle = cycle;
+      item.code = 4'(code);
+      return item;
+    endfunction
+
+    function word_queue_t mbist_words(input logic [WordWidth-1:0] select,
+                                      input logic [WordWidth-1:0] setup);
+      word_queue_t payload;
+      payload.push_back(select);
+      payload.push_back(setup);
+      repeat (MbistLength - 2) payload.push_back('0);
+      return payload;
+    endfunction
+
+    // One command case at a node: an optional MBIST or REPAIR packet, an optional ACTION write
+    // that reaches the node a given number of cycles after the packet's trailer is delivered, and
+    // a read of page 4 word 1 in every cycle around them. Steps are given from the delivery cycle.
+    task command_case(input int unsigned slot, input logic [3:0] opcode,
+                      input word_queue_t payload, input bit with_write,
+                      input int write_offset, input logic [WordWidth-1:0] write_data,
+                      input int disable_offset, input int step_offsets[$],
+                      input int step_codes[$], input string what);
+      timed_access_t list[$];
+      error_step_t steps[$];
+      longint skipped[$];
+      longint edges[$];
+      longint delivered;
+      longint write_edge;
+
+      drain();
+      read_log.delete();
+      queue_idle(12);
+      if (opcode == OP_MBIST || opcode == OP_REPAIR) begin
+        queue_packet(make_header(enf_opcode_e'(opcode), DEST_UNICAST, NodeIds[slot], 1'b0,
+                                 opcode == OP_MBIST ? MbistLength : RepairLength), payload, 1'b1,
+                     0, edges);
+        delivered = edges[edges.size()-1] + slot - 1;
+      end else begin
+        delivered = next_edge() + slot - 1;
+      end
+      if (disable_offset >= 0) begin
+        schedule(delivered + 1 + disable_offset, EVENT_ENABLE, slot, 1'b0);
+        schedule(delivered + 10, EVENT_ENABLE, slot, 1'b1);
+      end
+      if (with_write) begin
+        write_edge = access_edge(slot, delivered + write_offset);
+        list.push_back(timed(write_edge, CTRL_RING_WRITE, slot, 12, write_data));
+        skipped.push_back(delivered + write_offset);
+      end
+      page4_reads(slot, delivered - 3, delivered + 6, skipped, list);
+      place_accesses(list);
+      foreach (step_offsets[i]) steps.push_back(step_at(delivered + step_offsets[i], step_codes[i]));
+      drain();
+      expect_error_steps(slot, delivered - 3, delivered + 6, steps, skipped, what);
+    endtask
+
+    // command errors in the cycles of section Node errors at node 42, which has no memories
+    task directed_command_cycles();
+      word_queue_t none;
+      word_queue_t payload;
+      collect_reads = 1'b1;
+
+      // a refused MBIST packet shows in the cycle after its trailer is delivered
+      command_case(2, OP_MBIST, mbist_words(32'h1, 32'h0000_0210), 1'b0, 0, '0, -1, '{1}, '{3},
+                   "MBIST packet refused for its lane count");
+
+      // a refused action shows two cycles after its request reaches the node
+      command_case(2, '0, none, 1'b1, 0, 32'h0000_0010, -1, '{2}, '{6},
+                   "ACTION write with a reserved bit");
+      payload = '{32'h0000_0010};
+      command_case(2, OP_REPAIR, payload, 1'b0, 0, '0, -1, '{2}, '{6},
+                   "REPAIR trailer with a reserved bit");
+
+      // an accepted action refuses the request of the next cycle with code 4
+      payload = '{32'h0000_0000};
+      command_case(2, OP_REPAIR, payload, 1'b1, 1, 32'h0000_0000, -1, '{3}, '{4},
+                   "ACTION write in the cycle after an accepted REPAIR trailer");
+
+      // a REPAIR trailer and an ACTION write in one cycle, the packet first
+      payload = '{32'h0000_0010};
+      command_case(2, OP_REPAIR, payload, 1'b1, 0, 32'h0000_0000, -1, '{2, 3}, '{6, 4},
+                   "refused REPAIR trailer and ACTION write in one cycle");
+      payload = '{32'h0000_0000};
+      command_case(2, OP_REPAIR, payload, 1'b1, 0, 32'h0000_0001, -1, '{2}, '{4},
+                   "accepted REPAIR trailer and ACTION write in one cycle");
+
+      // an ACTION write in the cycle of an MBIST trailer with a good CRC is refused with code 2
+      command_case(2, OP_MBIST, mbist_words(32'h1, 32'h0000_0210), 1'b1, 0, 32'h0000_0000, -1,
+                   '{1, 2}, '{3, 2}, "refused MBIST trailer and ACTION write in one cycle");
+      command_case(2, OP_MBIST, mbist_words(32'h1, 32'h0000_0211), 1'b1, 0, 32'h0000_0000, -1,
+                   '{2}, '{2}, "accepted MBIST trailer and ACTION write in one cycle");
+
+      // the stop of a session in its counting cycle meets the refusal of that write, and the
+      // action's code is the last one
+      command_case(2, OP_MBIST, mbist_words(32'h1, 32'h0000_0211), 1'b1, 0, 32'h0000_0000, 0,
+                   '{2, 2}, '{7, 2}, "session stop and ACTION refusal in one cycle");
+      command_case(2, OP_MBIST, mbist_words(32'h1, 32'h0000_0211), 1'b0, 0, '0, 0, '{2}, '{7},
+                   "session stopped in its counting cycle");
+      collect_reads = 1'b0;
+    endtask
+
+    // A CFG_COMMIT write that reaches node 42 in the cycle before a CFG trailer is in its hop
+    // register (offset 0), or in the trailer's own cycle (offset 1), is discarded. Interrupt bit 4
+    // then rises only when the packet is refused after a legal configuration.
+    task commit_case(input bit before_legal, input bit staged_legal, input bit packet_legal,
+                     input int unsigned offset);
+      logic [WordWidth-1:0] legal_words[3];
+      logic [WordWidth-1:0] staged_words[3];
+      logic [WordWidth-1:0] refused_words[3];
+      logic [WordWidth-1:0] packet_words[3];
+      enf_ctrl_word_t response;
+      timed_access_t list[$];
+      longint edges[$];
+      longint trailer_edge;
+      bit rise;
+      string what;
+
+      legal_words = '{slice_word(0, 8, 8, 16, 0, SCAN_COMPARE), chain_word(10, 8, 1),
+                      capture_word(2, 1, 1, 16'h0000)};
+      refused_words = '{slice_word(0, 8, 8, 10, 0, SCAN_COMPARE), chain_word(10, 8, 1),
+                        capture_word(2, 1, 1, 16'h0000)};
+      staged_words = staged_legal ? '{slice_word(3, 4, 0, 0, 0, SCAN_LOAD), chain_word(5, 4, 1),
+                                      capture_word(1, 2, 1, 16'h0000)} :
+          '{slice_word(3, 9, 0, 0, 0, SCAN_LOAD), chain_word(5, 4, 1),
+            capture_word(1, 2, 1, 16'h0000)};
+      packet_words = packet_legal ? '{slice_word(8, 2, 0, 0, 24, SCAN_RETURN), chain_word(
+          6, 4, 2), capture_word(3, 1, 2, 16'h0000)} : refused_words;
+      what = $sformatf("commit %0d cycles before a CFG trailer, configurations %0d%0d%0d",
+                       1 - offset, before_legal, staged_legal, packet_legal);
+
+      drain();
+      read_log.delete();
+      if (before_legal) void'(send_cfg(DEST_UNICAST, 42, legal_words[0], legal_words[1],
+                                       legal_words[2], 1'b1, 0));
+      else void'(send_cfg(DEST_UNICAST, 42, refused_words[0], refused_words[1], refused_words[2],
+                          1'b1, 0));
+      drain();
+      ctrl_queue.push_back(make_access(CTRL_RING_WRITE, 42, 2, 32'h0000_0010));
+      for (int unsigned address = 8; address <= 10; address++) begin
+        ctrl_queue.push_back(make_access(CTRL_RING_WRITE, 42, address, staged_words[address-8]));
+      end
+      drain();
+      run(IrqSettle + 4);
+
+      void'(send_cfg(DEST_UNICAST, 42, packet_words[0], packet_words[1], packet_words[2], 1'b1, 0));
+      trailer_edge = next_edge() - 1;
+      list.push_back(timed(trailer_edge + offset, CTRL_RING_WRITE, 2, 11, 32'd1));
+
+      // status register and page 0 reads in the cycles around the trailer
+      for (int d = -2; d <= 3; d++) begin
+        if (d == offset) continue;
+        list.push_back(timed(trailer_edge + d, CTRL_RING_READ, 2, d % 2 == 0 ? 1 : 17, 32'd0));
+      end
+      place_accesses(list);
+      drain();
+      run(IrqSettle + 4);
+
+      // interrupt bit 4 and the configuration in force
+      read_log.delete();
+      ctrl_queue.push_back(make_access(CTRL_RING_READ, 42, 2, '0));
+      ctrl_queue.push_back(make_access(CTRL_RING_READ, 42, 1, '0));
+      drain();
+      rise = before_legal && !packet_legal;
+      literal_checks++;
+      if (read_log.size() < 2) begin
+        fail($sformatf("%s: reads missing", what));
+        return;
+      end
+      response = read_log.pop_front();
+      if (response.data[4] !== rise) begin
+        fail($sformatf("%s: interrupt bit 4 is %b, expected %b", what, response.data[4], rise));
+      end
+      response = read_log.pop_front();
+      if (response.data[10:9] !== {!packet_legal, packet_legal}) begin
+        fail($sformatf("%s: status %h, expected the packet's configuration", what,
+                       response.data));
+      end
+    endtask
+
+    // A STATUS word in the hop register in the cycle after a commit write reached the node still
+    // shows the configuration before the commit.
+    task commit_under_status();
+      logic [WordWidth-1:0] header;
+      logic [WordWidth-1:0] legal_words[3];
+      logic [WordWidth-1:0] staged_words[3];
+      word_queue_t payload;
+      frame_record frame;
+      timed_access_t list[$];
+      longint edges[$];
+
+      legal_words = '{slice_word(0, 8, 8, 16, 0, SCAN_COMPARE), chain_word(10, 8, 1),
+                      capture_word(2, 1, 1, 16'h0000)};
+      staged_words = '{slice_word(3, 9, 0, 0, 0, SCAN_LOAD), chain_word(5, 4, 1),
+                       capture_word(1, 2, 1, 16'h0000)};
+      drain();
+      void'(send_cfg(DEST_UNICAST, 42, legal_words[0], legal_words[1], legal_words[2], 1'b1, 0));
+      for (int unsigned address = 8; address <= 10; address++) begin
+        ctrl_queue.push_back(make_access(CTRL_RING_WRITE, 42, address, staged_words[address-8]));
+      end
+      drain();
+
+      // summary word of node 42 latched at the commit's edge, and a status read one cycle on
+      header = send_summary(DEST_BROADCAST, 0, 0, payload, edges);
+      list.push_back(timed(edges[44], CTRL_RING_WRITE, 2, 11, 32'd1));
+      list.push_back(timed(edges[44] + 1, CTRL_RING_READ, 2, 1, 32'd0));
+      place_accesses(list);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 43, 32'hA500_026A, "summary word at the edge of a refused commit");
+
+      // page 0 with the commit at the edge of word 2, so words 1 and 2 show the configuration
+      // before it and words 3 and 4 the staged one
+      void'(send_cfg(DEST_UNICAST, 42, legal_words[0], legal_words[1], legal_words[2], 1'b1, 0));
+      drain();
+      header = make_header(OP_STATUS, DEST_UNICAST, 42, 1'b1, StatusPageLength);
+      queue_packet(header, status_payload(0, 1'b0, StatusPageLength), 1'b1, 0, edges);
+      list.delete();
+      list.push_back(timed(edges[3], CTRL_RING_WRITE, 2, 11, 32'd1));
+      place_accesses(list);
+      drain();
+      frame = take_frame(header);
+      expect_word(frame, 1, 32'hA500_026A, "page 0 status word before a commit");
+      expect_word(frame, 2, legal_words[0], "page 0 word 2 at the edge of a commit");
+      expect_word(frame, 3, staged_words[1], "page 0 word 3 after a commit");
+      expect_word(frame, 4, staged_words[2], "page 0 word 4 after a commit");
+    endtask
+
+    task directed_commit_cycles();
+      collect_reads = 1'b1;
+      ctrl_queue.push_back(make_access(CTRL_RING_WRITE, 42, 3, 32'h0000_0010));
+      drain();
+      commit_case(1'b1, 1'b0, 1'b1, 0);
+      commit_case(1'b1, 1'b0, 1'b0, 0);
+      commit_case(1'b0, 1'b1, 1'b0, 0);
+      commit_case(1'b1, 1'b1, 1'b0, 0);
+      commit_case(1'b0, 1'b0, 1'b1, 0);
+      commit_case(1'b1, 1'b0, 1'b1, 1);
+      commit_case(1'b1, 1'b0, 1'b0, 1);
+      commit_under_status();
+      collect_reads = 1'b0;
+    endtask
+
+    // Memories 0 to 3 of node 17 have 2 words and memories 4 and 5 have 4, each with a stuck-at-0
+    // cell at row 0 and column 0, so under MATS+ each memory gives one record at the same
+    // operation. Lanes that start or free in one cycle send their records in one cycle, and the
+    // memory fail log takes them in lane order.
+    task directed_lane_order();
+      logic [WordWidth-1:0] header;
+      logic [WordWidth-1:0] words[16];
+      int unsigned expected[$];
+      frame_record frame;
+      timed_access_t list[$];
+      longint edges[$];
+      longint delivered;
+      error_step_t steps[$];
+      longint skipped[$];
+      word_queue_t payload;
+
+      // two lanes over four memories, then three lanes over five
+      queue_packet(make_header(OP_MBIST, DEST_UNICAST, 17, 1'b0, MbistLength),
+                   mbist_words(32'h0000_000F, 32'h0000_0412), 1'b1, 0, edges);
+      drain();
+      run(120);
+      queue_packet(make_header(OP_MBIST, DEST_UNICAST, 17, 1'b0, MbistLength),
+                   mbist_words(32'h0000_0037, 32'h0000_0413), 1'b1, 0, edges);
+
+      // a REPAIR trailer and an ACTION write in one cycle of the session, both refused with code 2
+      queue_idle(6);
+      payload.push_back(32'd0);
+      queue_packet(make_header(OP_REPAIR, DEST_UNICAST, 17, 1'b0, RepairLength), payload, 1'b1, 0,
+                   edges);
+      delivered = edges[edges.size()-1];
+      collect_reads = 1'b1;
+      read_log.delete();
+      list.push_back(timed(access_edge(MemorySlot, delivered), CTRL_RING_WRITE, MemorySlot, 12,
+                           32'd0));
+      skipped.push_back(delivered);
+      page4_reads(MemorySlot, delivered - 3, delivered + 6, skipped, list);
+      place_accesses(list);
+      drain();
+      steps.push_back(step_at(delivered + 2, 2));
+      steps.push_back(step_at(delivered + 3, 2));
+      expect_error_steps(MemorySlot, delivered - 3, delivered + 6, steps, skipped,
+                         "REPAIR trailer and ACTION write in one cycle of a session");
+      collect_reads = 1'b0;
+      run(150);
+
+      expected = '{0, 1, 2, 3, 0, 1, 2, 4, 5};
+      for (int unsigned page = 4; page <= 7; page++) begin
+        header = send_page_request(17, page, 1'b0, 1'b1, 0);
+        drain();
+        frame = take_frame(header);
+        if (page == 4) begin
+          expect_word(frame, 3, 32'h0000_0037 | 32'h0000_000F, "tested mask");
+          expect_word(frame, 4, 32'h0000_003F, "failed mask");
+          expect_word(frame, 5, 32'(expected.size()), "memory fail log count");
+        end
+        if (page == 5 || page == 6) begin
+          for (int unsigned entry = 0; entry < 8; entry++) begin
+            int unsigned index = (page - 5) * 8 + entry;
+            literal_checks++;
+            if (frame == null || frame.payload.size() < 2 * entry + 2) continue;
+            if (index >= expected.size()) begin
+              if (frame.payload[2*entry+1] !== '0) fail($sformatf("log entry %0d not empty", index));
+            end else if (frame.payload[2*entry+1][13:9] !== 5'(expected[index]) ||
+                         frame.payload[2*entry+1][31] !== 1'b1) begin
+              fail($sformatf("log entry %0d is %h, expected memory %0d", index,
+                             frame.payload[2*entry+1], expected[index]));
+            end
+          end
+        end
+      end
+    endtask
   endclass
 
   function automatic void memory_summary();
@@ -2484,6 +2902,21 @@ module tb_node;
       end
       models[MemorySlot].mbist_unmodeled = 1'b1;
     end
+    if ($test$plusargs("lane_order")) begin
+      memory_context = new(NodeTotal);
+      for (int unsigned memory = 0; memory < 6; memory++) begin
+        enf_dv_pkg::sram_setup.describe(MemorySlot, memory,
+                                        '{
+                                            present: 1'b1,
+                                            two_port: 1'b0,
+                                            addr_bits: memory < 4 ? 4'd1 : 4'd2,
+                                            column_mux_log2: 2'd0,
+                                            data_width_minus_one: 6'd0
+                                        });
+        enf_dv_pkg::sram_setup.add_fault(MemorySlot, memory, enf_dv_pkg::SRAM_STUCK0, 0, 0);
+      end
+      models[MemorySlot].memories = new(MemorySlot, NodeIds[MemorySlot], memory_context);
+    end
     if ($test$plusargs("random_memories")) begin
       memory_context = new(NodeTotal);
       foreach (RandomMemorySlots[i]) begin
@@ -2534,6 +2967,38 @@ module tb_node;
     if ($test$plusargs("commit_in_stream")) begin
       bench.directed_commit_in_stream();
       errors += enf_tb_pkg::checks_failed;
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
+
+    // command errors, REPAIR and ACTION requests of one cycle, and commits beside CFG trailers
+    if ($test$plusargs("command_cycles")) begin
+      bench.directed_commit_cycles();
+      bench.directed_command_cycles();
+      errors += enf_tb_pkg::checks_failed;
+      $display(
+          "command cycles: %0d literal checks, %0d refusals recorded behind a refused REPAIR trailer, %0d commits discarded for a trailer one cycle later, %0d lost to a trailer of their cycle",
+          literal_checks, refusals_deferred, commits_under_trailer, commits_lost_to_trailer);
+      if (literal_checks < 100 || refusals_deferred < 1 || commits_under_trailer < 5 ||
+          commits_lost_to_trailer < 2) begin
+        fail("command cycle cases checked too little");
+      end
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
+
+    // lanes that start and free in one cycle
+    if ($test$plusargs("lane_order")) begin
+      bench.directed_lane_order();
+      errors += enf_tb_pkg::checks_failed;
+      $display("lane order: %0d literal checks, %0d operations compared, %0d sessions completed",
+               literal_checks, models[MemorySlot].memories.checked_operations,
+               models[MemorySlot].memories.completed);
+      if (literal_checks < 20 || models[MemorySlot].memories.completed != 2) begin
+        fail("lane order case checked too little");
+      end
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED with %0d errors", errors);
       $finish;
