@@ -479,10 +479,17 @@ own, with a reference written from the specification.
        a CFG trailer in its hop register is lost to the packet. Random traffic
        drives commits beside headers and in the three cycles from a good CFG
        trailer on, never into a STREAM or CAPTURE packet after its header, and
-       fails unless a commit meets a header and one is lost to a trailer. Where
-       a commit and a CFG trailer at the next edge both act, interrupt bit 4 is
-       left open, and so are the configuration bits of a status word written
-       at the commit's own edge. With no memory present, every
+       fails unless a commit meets a header and one is lost to a trailer. A
+       commit that reaches the node in the cycle before a CFG trailer is in its
+       hop register is discarded as well, so interrupt bit 4 rises only for a
+       refused packet after a legal configuration. A STATUS word in the hop
+       register in the cycle after a commit write reached the node shows the
+       configuration before the commit, and a register read in that cycle the
+       one after it. The last command error code and the command error count
+       are compared in every register read and page 4 word, and an ``ACTION``
+       write in the cycle of a REPAIR trailer, or of an MBIST trailer with a
+       good CRC, is refused as section REPAIR actions gives, also when the
+       packet is refused. With no memory present, every
        accepted MBIST packet has a one-cycle session, and a STREAM or CAPTURE
        header right behind its trailer is ignored and reported, while one a
        cycle later is taken, and a disable in the counting cycle of such a
@@ -514,6 +521,32 @@ own, with a reference written from the specification.
        with code 2, and one of code 0 in the next cycle, which must be
        accepted.
 
+       With ``+command_cycles`` node 42 gets a read of page 4 word 1 in each of
+       the ten cycles around a refused MBIST packet (shown from the cycle after
+       its trailer is delivered), a refused ``ACTION`` write and a refused
+       REPAIR trailer (two cycles after the request), a REPAIR trailer and an
+       ``ACTION`` write in one cycle (the packet first, the write refused with
+       code 4 one cycle later when both are refused), an ``ACTION`` write in
+       the cycle after an accepted action, an ``ACTION`` write beside a refused
+       and an accepted MBIST trailer (code 2), and a session stopped in its
+       counting cycle, alone and meeting such a refusal, whose code must be
+       the last. Each read is compared with the reference and with the count
+       and code typed from those cycles. ``CFG_COMMIT`` writes then reach the
+       node in the cycle before a CFG trailer is in its hop register and in the
+       trailer's own cycle, over legal and refused configurations before the
+       write, staged and in the packet, and the run checks interrupt bit 4
+       against the rule of section Node configuration. A commit aimed at the
+       node's summary word and at word 2 of page 0 must leave the words
+       latched in its cycle on the configuration before it. With
+       ``+lane_order`` node 17 gets six memories with a stuck-at-0 cell at row
+       0 and column 0, so each gives one record at the same operation under
+       MATS+. Sessions on two lanes over four memories and on three lanes over
+       five start lanes together and free them together, and the memory fail
+       log must hold the memories in lane order (0, 1, 2, 3, then 0, 1, 2, 4,
+       5), typed from section Test sequence and compared with the reference.
+       A REPAIR trailer and an ``ACTION`` write in one cycle of that session
+       must both be refused with code 2, one cycle apart.
+
        With ``+random_memories`` nodes 17 and 63 get small memories (2 to 8
        words) with stuck-at and transition faults in their cells and spares,
        and the random traffic runs their MBIST packets as whole sessions
@@ -543,8 +576,9 @@ own, with a reference written from the specification.
        ``node_long`` (10,000 packets, with a broadcast write while a
        partition is off), ``node_cases``, ``node_memories``,
        ``node_power_window``, ``node_commit_in_capture`` and
-       ``node_commit_in_stream`` and ``node_random_memories`` (seeds 1, 2
-       and 3, 3,000 packets each)
+       ``node_commit_in_stream``, ``node_command_cycles``,
+       ``node_lane_order`` and ``node_random_memories`` (seeds 1, 2 and 3,
+       3,000 packets each)
    * - ``unit_mbist``
      - One node's MBIST engine, collars and memory fail log with SRAM models,
        a scheduler stub and a BIRA stub, against a reference run of every
@@ -1716,6 +1750,20 @@ The findings of the design review keep their tests in the review tables.
      - ``node_random``, ``node_long``, ``node_cases`` and ``node_seed11`` print
        how many commits met a header of their edge, were lost to a CFG
        trailer or gave way to one at the next edge.
+     - in make test
+   * - ``CFG_COMMIT`` that reaches a node in the cycle before a CFG trailer is
+       in its hop register, and a STATUS word in the cycle after a commit
+     - ``node_command_cycles``, with interrupt bit 4 and the configuration
+       read back in each case, and the summary word and page 0 words latched
+       in the commit's cycle.
+     - in make test
+   * - Command error code and count in the cycle of a refusal or a stop, and a
+       REPAIR trailer and an ``ACTION`` write in one cycle
+     - ``node_command_cycles`` at a node without memories and
+       ``node_lane_order`` in a session.
+     - in make test
+   * - Lanes that start or become free in one cycle
+     - ``node_lane_order``, with the order of the memory fail log.
      - in make test
    * - ``CFG_COMMIT`` that reaches a node while a CAPTURE trailer is
        delivered, with the legal configuration in force for the header
