@@ -1749,7 +1749,7 @@ The findings of the design review keep their tests in the review tables.
    * - ``CFG_COMMIT`` beside a header and beside a CFG trailer
      - ``node_random``, ``node_long``, ``node_cases`` and ``node_seed11`` print
        how many commits met a header of their edge, were lost to a CFG
-       trailer or gave way to one at the next edge.
+       trailer of their cycle or were discarded for one at the next edge.
      - in make test
    * - ``CFG_COMMIT`` that reaches a node in the cycle before a CFG trailer is
        in its hop register, and a STATUS word in the cycle after a commit

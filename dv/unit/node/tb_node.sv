@@ -3085,7 +3085,7 @@ module tb_node;
         broadcasts_at_off, window_headers);
     $display("capture windows: %0d shifts held, %0d overruns", held_shifts, overruns);
     $display(
-        "CFG_COMMIT: %0d aimed writes, %0d meeting a header of their edge, %0d lost to a CFG trailer of their cycle, %0d overridden by a CFG trailer one cycle later",
+        "CFG_COMMIT: %0d aimed writes, %0d meeting a header of their edge, %0d lost to a CFG trailer of their cycle, %0d discarded for a CFG trailer one cycle later",
         aimed_commits, commits_at_header, commits_lost_to_trailer, commits_under_trailer);
 
     if (cfg_commits < 40 || cfg_refusals < 5 || status_fills < 100 || unavailable_fills < 50 ||
