@@ -2128,8 +2128,9 @@ package node_model_pkg;
                 if (word.trailer_ok && power_history[1]) begin
                   repair_trailer_edge = now;
                   action_request(command_words[0], 1'b1, now);
+                end else if (word.trailer_ok) begin
+                  note($sformatf("action lost to a power-off at %0d", now));
                 end
-                else if (word.trailer_ok) note($sformatf("action lost to a power-off at %0d", now));
               end
               default: ;
             endcase
