@@ -670,7 +670,8 @@ the node registers ``CFG_STAGE0`` to ``CFG_STAGE2`` and commit it through
 reaches the node in the cycle after the commit write reached the node. A word
 of a STATUS packet in the node's hop register in that cycle still shows
 ``config_valid``, ``config_error`` and page 0 words 2 to 4 of the configuration
-before the commit. A commit write that reaches the node in the cycle before a
+before the commit, while a register read sampled in that cycle shows the
+committed one. A commit write that reaches the node in the cycle before a
 CFG trailer that commits is in its hop register, or in the trailer's own cycle,
 is discarded without an error. The staged configuration then never shows in a
 status word and never raises node interrupt bit 4, which rises only when the
@@ -2750,15 +2751,16 @@ actions and stopped sessions record a command error code on page 4, count in
 the node's command error count and raise node interrupt bit 7.
 
 When several refusal conditions hold for one MBIST packet, the lowest code is
-recorded. The order for actions is given in REPAIR actions. A refused MBIST
-packet is recorded in the cycle in which its trailer is delivered, a refused
-action in the cycle after its request reaches the node, and a stopped session
-in cycle t+1 of its stop (see Test scheduler). An action refused in cycle t
-therefore meets the stop of a session whose engine first sees a disable in
-cycle t. Every command error of a cycle is counted. When a cycle has more
-than one, the last code is that of the action refusal, else that of the MBIST
-packet, else that of the stop. The errors of one cycle give one event for node
-interrupt bit 7, one cycle later.
+recorded. The order for actions is given in REPAIR actions. The last code and
+the count, as a register read or a STATUS word samples them, show a refused
+MBIST packet from the cycle after its trailer is delivered, a refused action
+from the second cycle after its request reaches the node, and a stopped session
+from cycle t+1, where t is the cycle in which its engine first sees the disable
+(see Test scheduler). An action whose request reaches the node in cycle t-1
+therefore lands in the same cycle as that stop. Every command error of a cycle
+is counted. When a cycle has more than one, the last code is that of the action
+refusal, else that of the MBIST packet, else that of the stop. The errors of one
+cycle give one event for node interrupt bit 7, one cycle later.
 The last code and the count are cleared only by a core reset or a partition
 reset, and REPAIR action 3 leaves them.
 
