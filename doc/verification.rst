@@ -1881,6 +1881,15 @@ The findings of the design review keep their tests in the review tables.
        at random phases and at 20.832 ns with its rising edges on rising and
        on falling ``clk`` edges, where every level from 0 to 8, five reads
        inside a drain and a transfer on edge c-2 must be seen),
+       ``top_tap_bad`` (TAP packets of one to three words with a bad header
+       among good packets, with TAPSTATUS read inside a discard or up to 40
+       ``tck`` periods after it at TCK periods of 20 ns, 31.77 ns and
+       73.31 ns, then held by the ownership lock with a read after every word
+       and drained around a read with the bad packet first, between two good
+       packets or last, and two Update-DR edges of open outcome, one at the
+       fourth ``tck`` edge from the rise of ``rst_n`` with the first edge
+       before ``clk`` edge 2 and one of a ninth word whose edge u-2 meets the
+       first transfer of a drain, each of which the next read must decide),
        ``top_axis_throughput``, ``top_ports_lock`` (the ownership lock to
        each port and to none, and a lock moved away from an owner in
        mid-packet) and ``noaxis_ports`` (the build without the

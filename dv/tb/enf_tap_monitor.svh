@@ -17,8 +17,8 @@ typedef enum int {
   TAP_STATE_UPDATE_IR
 } enf_tap_state_e;
 
-// Follows the TAP from its pins and hands the TAPSTATUS model its edges. tdo is taken half a
-// period before the rising edge that shifts it, as the host reads it.
+// Follows the TAP from its pins and hands the TAPSTATUS model its edges and the PACKET words.
+// tdo is taken half a period before the rising edge that shifts it, as the host reads it.
 class enf_tap_monitor;
   virtual enf_tap_if          vif;
   virtual enf_tb_if           tb_vif;
@@ -32,6 +32,8 @@ class enf_tap_monitor;
   int                         read_id;
   logic                [31:0] read_bits;
   int unsigned                read_count;
+  logic                [32:0] packet_bits;
+  int unsigned                packet_count;
 
   function new(input virtual enf_tap_if vif, input virtual enf_tb_if tb_vif,
                input enf_tap_status_model status);
@@ -72,6 +74,7 @@ class enf_tap_monitor;
   endfunction
 
   task run();
+    status.node_count = tb_vif.node_count;
     fork
       watch_tdo();
       watch_trst();
@@ -132,6 +135,7 @@ class enf_tap_monitor;
       // actions of the state that the edge leaves
       case (leaving)
         TAP_STATE_CAPTURE_DR: begin
+          packet_count = 0;
           if (instruction == TAP_IR_TAPSTATUS) begin
             read_id = status.capture($time);
             read_bits = '0;
@@ -142,11 +146,16 @@ class enf_tap_monitor;
         TAP_STATE_SHIFT_DR: begin
           if (reading && read_count < 32) read_bits[read_count] = tdo_seen;
           if (reading) read_count++;
+          packet_bits = {vif.tdi, packet_bits[32:1]};
+          packet_count++;
         end
         TAP_STATE_SHIFT_IR: ir_shift = {vif.tdi, ir_shift[3:1]};
         TAP_STATE_UPDATE_IR: instruction = decode(ir_shift);
         TAP_STATE_UPDATE_DR: begin
-          if (instruction == TAP_IR_PACKET) status.add_event(TAP_EVENT_UPDATE, $time);
+          // a scan of fewer than 33 bits leaves captured bits in the word
+          if (instruction == TAP_IR_PACKET) begin
+            status.update($time, packet_count >= 33, packet_bits[31:0], packet_bits[32]);
+          end
         end
         default: ;
       endcase

@@ -188,6 +188,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_tap_status tap_status = new(env);
       return tap_status;
     end
+    "top_tap_bad": begin
+      enf_test_tap_bad tap_bad = new(env);
+      return tap_bad;
+    end
     "top_mbist_repair": begin
       enf_test_mbist_repair mbist_repair = new(env);
       return mbist_repair;
