@@ -320,16 +320,14 @@ inverted; that was not repeated on this netlist.
   until the next reset, and no test reaches that case.
 - The node testbench's random traffic with memories (`node_random_memories`) holds fuse merges,
   `REPAIR_CLEAR` and `STORE_REMOVE` away from sessions, takes the memories as cleared at a
-  power-off, and leaves node interrupt bits 1 and 2 open through a session. It does not catch a fault in the
-  lane order of two lanes that free in one cycle. It compares the last command error code and
-  count only four cycles after a command, so the cycle in which a refusal shows is not checked,
-  and a REPAIR trailer and an `ACTION` write refused in one cycle were not reached. Its SRAM
+  power-off, and leaves node interrupt bits 1 and 2 open through a session. Its seeds do not
+  start or free two lanes in one cycle with records of one cycle on both, so only
+  `node_lane_order` checks that lane order. The busy and done bits of page 4 are left open for
+  four cycles after a command, and the event of node interrupt bit 7 is compared once it has
+  settled, not in its cycle. Its SRAM
   model draws a random number at the first clock edge for the memories not read then, so every
   seed depends on the design's random initial state, and a change of hierarchy or flops gives a
   seed another stimulus.
-- Where a `CFG_COMMIT` write and a CFG trailer at the next edge both act, the node testbench
-  leaves interrupt bit 4 open, and also the configuration bits of a status word written at the
-  commit's own edge, although the specification decides both.
 - The node answers every partition access in the three cycles after power-on in which the
   specification allows either answer with the error bit (`node_power_window`, 72 accesses), so a
   write taken in that window is never seen.
