@@ -625,20 +625,22 @@ afterwards and allows a further reset in any cycle. Every proof is unbounded.
 It uses the ``abc pdr`` engine, except where the table names k-induction,
 which ``smtbmc yices`` runs at the depth given there. The scheduler is proved
 that way because ``abc pdr`` had not finished after ten minutes on the sums of
-its lane counts. The time of ``abc pdr`` varies widely with the load of the
-machine, from seconds to past ten minutes for the same fuse-load model, so the
+its lane counts, and so is the credit loop on rings of more than one stage.
+The time of ``abc pdr`` varies widely with the load of the machine, from
+seconds to past ten minutes for the same fuse-load model, so the
 sets that take more than a few seconds run it twice in parallel on two folds
 of the model (``abc pdr`` and ``abc pdr -d``), and the first answer decides.
-Either engine finding a counterexample fails the task. The cover task of each
+Either engine finding a counterexample fails the task. The cover tasks of each
 set must reach every cover statement of its harness within the depth given in
 the table, with ``smtbmc yices``, which shows that the assumptions leave the properties something to check. A
 task passes only when sby reports PASS, so a failed, undecided or timed-out
 proof fails the target. Each proof was seen to fail on a copy of its unit with
-a one-line fault, such as an off-by-one in a bound or a count. The seventeen
-tasks of the first eight sets took four minutes as two jobs (``make -j2
-formal``) on a heavily loaded machine, and the two tasks of the fuse-load set
-took 25 s as two jobs on a loaded machine. The longest are the proofs of the TAP bridge FIFO (about three
-minutes) and of the credit loop (under two minutes).
+a one-line fault, such as an off-by-one in a bound or a count. The 24 tasks
+took 106 s as two jobs (``make -j2 formal``) on an eight-core machine with a
+load of about seven. The longest were the proof of the TAP bridge FIFO (45 s),
+the credit loop at 64 ring stages (37 s) and the cover task of the sink bound
+(21 s). On a heavily loaded machine the TAP bridge FIFO proof has taken about
+three minutes.
 
 Yosys reads the RTL through ``read_slang`` and proves immediate assertions
 only. Every harness property ``f_<name>`` is therefore an immediate assertion,
@@ -757,24 +759,52 @@ in its own cycle and a checker may sample it one edge later.
        ``closed_in_reset`` is ``write_closed_in_reset`` and
        ``read_closed_in_reset``
    * - ``enf_ingress``, ``enf_egress``, ``enf_axis_in`` and ``enf_axis_out``
-       connected as in ``enf_top``, ``NODE_COUNT`` 8, 96 credits, the ring as
-       one register stage, cover depth 16
-     - The ring is a fixed delay that keeps every word, as the hop
-       properties of ``enf_ring_router`` show for each node. The ingress
-       leaves reset four edges after the egress, as in ``enf_top``.
-     - A word reaches the egress FIFO exactly when a credit was spent for it
-       five cycles earlier, through the frame and check registers, the ring
-       stage, the return filter and the egress register, and at no other
-       time (``push_at_spend``). The FIFO takes every word offered
-       (``never_full``). The credits at the ingress plus the spends on their
-       way, the words in the FIFO and output register and the credit pulse
-       stay 96 (``credit_loop``). One credit returns for each word the sink
-       takes (``credit_per_word``), and the output register is refilled in
-       every cycle in which the sink is ready and the FIFO holds a word
-       (``port_refilled``).
+       connected as in ``enf_top``, 96 credits, the ring as ``RING_DELAY``
+       register stages. One stage at ``NODE_COUNT`` 8 with ``abc pdr``, and
+       by k-induction at depth 2 two, eight and 64 stages at the same
+       ``NODE_COUNT``, eight stages also with the sink bound at
+       ``SINK_WAIT`` 2. Cover depth 16 at one stage, 22 at eight stages with
+       the sink bound
+     - Every hop keeps each word with its valid, kind, source and header,
+       and may replace the data of a payload word, as the hop properties of
+       ``enf_ring_router`` allow. The ingress leaves reset four edges after
+       the egress, as in ``enf_top``. For the return bound only, the sink
+       holds a word offered on ``axis_out`` back for at most ``SINK_WAIT``
+       consecutive cycles.
+     - With D for ``RING_DELAY`` and W for ``SINK_WAIT``, a word reaches the
+       egress FIFO exactly when a credit was spent for it D+4 cycles earlier,
+       through the frame and check registers, the ring, the return filter and
+       the egress register, and at no other time (``push_at_spend``). The
+       FIFO takes every word offered (``never_full``). The credits at the
+       ingress plus the spends on their way, the words in the FIFO and output
+       register and the credit pulse stay 96 (``credit_loop``). One credit returns for each
+       word the sink takes (``credit_per_word``), and the output register is
+       refilled in every cycle in which the sink is ready and the FIFO holds
+       a word (``port_refilled``). With the sink bound, any one credit spent
+       in cycle s, while A words spent before it are not yet taken by the
+       sink, returns its pulse by cycle s+D+6+(A+1)(W+1)
+       (``credit_return``), and A is at most 95 (``return_bound``).
+
+       The induction rests on these lemmas. Each word between the frame
+       register and the FIFO carries a spend exactly when the return filter
+       will pass it as an AXI4-Stream word, judged from the header ahead of
+       it (``frame_spent``, ``check_spent``, ``ring_spent``,
+       ``filter_spent``). A packet in the frame stage has the source of the
+       owner and the return flag of the context ahead of it
+       (``frame_owner``, ``frame_context``). The credit count stays in range
+       and its spend register is the first stage of the line
+       (``credit_range``, ``spend_registered``), the FIFO is ready exactly
+       below 96 words (``fifo_ready``), and the ingress reset follows its
+       synchronizer (``reset_release``, ``reset_order``). The watched credit
+       keeps its place in the line, the count of words ahead of it and the
+       cycles it may still take (``watch_line``, ``watch_held``,
+       ``watch_budget``, ``watch_pulse``, ``watch_age``, ``sink_wait``).
      - ``enf_top_checker`` for ``push_at_spend`` and ``credit_loop`` at the
        ring latency of ``NODE_COUNT`` cycles, ``enf_axis_out_checker`` for
-       the others
+       ``never_full``, ``credit_per_word`` and ``port_refilled``.
+       ``credit_return``, ``return_bound`` and the lemmas have no concurrent
+       assertion. ``a_credits_return`` of ``enf_top_checker`` checks the
+       bound at steady sink ready.
    * - ``enf_fuse`` with the BIRA at ``NODE_COUNT`` 8, the analyze record
        buffer replaced by free read data, cover depth 16
      - None. Commands, control-ring answers, the scheduler, the pulse width
@@ -795,18 +825,39 @@ sizes are not proved.
 The ring as a whole is not proved. Its latency of k+3 cycles to node k and the
 absence of lost or duplicated packets follow from the hop properties and are
 measured by the per-hop monitors and ``top_latency``. That a matched node that
-stays available receives every word of its packet is not proved. The credit
-loop is proved with the ring as one register stage. At eight stages, the ring
-latency of the small build, ``abc pdr`` had proved two of the five properties
-after ten minutes, so that size is not part of ``make formal``. That every
-credit comes back is proved as the sum of 96 and the steps above, not as a
-bound in cycles. The bound follows from them. In ``enf_top`` the last word is
-pushed ``NODE_COUNT``+4 cycles after the last spend, at most 96 words then
-leave one a cycle after at most one refill cycle, and the credit pulse and the
-counter take two more cycles, so all 96 credits are back within
-``NODE_COUNT``+103 cycles of steady sink ready without a spend.
-``a_credits_return`` of ``enf_top_checker`` checks that bound in simulation
-only. The cover task does not fill the FIFO, which takes more than 96 cycles.
+stays available receives every word of its packet is not proved.
+
+The credit loop is proved at one, two, eight and 64 ring stages, eight and 64
+being the ring latencies of the small and the default build. At two and four
+stages ``abc pdr`` took 87 s and 448 s without the lemmas, so the longer rings
+are proved by k-induction on the lemmas of the table. The return bound is
+proved at eight stages only, because at 64 the k-induction had not finished
+after ten minutes.
+
+The return bound is derived as follows, with N for the ring latency
+(``NODE_COUNT`` in ``enf_top``, ``RING_DELAY`` in the harness) and W for the
+longest run of cycles in which the sink holds an offered word back. A word
+that transfers into the ingress at edge t spends its credit in the cycle
+before that edge, and it is offered on ``axis_out`` in cycle t+N+5 when the
+egress FIFO holds no earlier word (specification, section Latency). Its
+credit pulse comes in the cycle after it transfers on ``axis_out``
+(specification, section Egress). The ingress spends only a credit that it
+holds, so at most 95 earlier words are on their way or held at the port. The
+port offers the next held word in the cycle after each transfer
+(``port_refilled``), and the sink takes every offered word within W+1 cycles.
+A credit spent in cycle s with A earlier words outstanding therefore returns
+by cycle s+N+6+(A+1)(W+1), and by s+N+6+96(W+1) in any case, which is 302
+cycles at N 8 and W 2. With W 0 the pulse comes by s+N+102 and the counter
+holds the credit one cycle later, the N+103 cycles that
+``a_credits_return`` of ``enf_top_checker`` checks in simulation after the
+last spend. ``make formal`` proves the bound at N 8 and W 2 only. It passed
+by hand at W 0 and 5 as well. No trace that reaches the bound was searched
+for, and the cover tasks do not fill the FIFO, because that takes more than 96
+cycles. The return bound fails, while the five loop properties still hold, on
+a copy of ``enf_axis_out`` whose output register loads only in a cycle with
+``axis_out_tready`` high. A sink that waits for ``axis_out_tvalid`` before it
+raises ``axis_out_tready`` then never receives the word.
+
 The TAP bridge FIFO is proved at four words, not at its shipped eight. Its
 synchronizers are taken to capture the settled value of a pointer, so a
 capture in the middle of a change is not modelled and the one-bit Gray steps
