@@ -151,7 +151,7 @@ changes. `make coverage` merged the files of all 144 tests over the four shipped
 `top_small`: lines 99.68 % (4,027 of 4,040, 2 excluded) and branches 98.78 % (1,705 of 1,726)
 of the shipped RTL, against 90 % required, and 89 of 89 cover properties of the bound checkers
 hit. `make mutants`: 27 of 30 rows killed, 1 proved equivalent by eqy, 2 waived with their
-reasons in `dv/mutants/mutants.tsv`. `make formal`: nine property sets, 19 tasks. The same
+reasons in `dv/mutants/mutants.tsv`. `make formal`: nine property sets, 19 tasks in these runs. The same
 fuse-load proof took 24 s in the first run and 13 to 135 s in four runs by hand, so the slower
 `abc pdr` proofs now race two folds of their model with a limit of 1,200 s, and `make formal`
 then passed all 19 tasks in 2.4 minutes at four jobs (verification plan, section Formal
@@ -331,8 +331,10 @@ inverted; that was not repeated on this netlist.
 - The node answers every partition access in the three cycles after power-on in which the
   specification allows either answer with the error bit (`node_power_window`, 72 accesses), so a
   write taken in that window is never seen.
-- The egress credit loop is proved with a one-stage ring only, and the return of every credit
-  within `NODE_COUNT`+103 cycles is checked in simulation, not proved. The TAP bridge FIFO is
+- The egress credit loop is proved with rings of 1, 2, 8 and 64 stages. The return of each
+  credit within N+6+96(W+1) cycles, for a ring of N stages and a sink that holds a word back at
+  most W cycles, is proved at eight stages with W = 2 only, and in simulation the bound checkers
+  check the return within `NODE_COUNT`+103 cycles, not that bound. The TAP bridge FIFO is
   proved at four words with synchronizers that capture settled values.
 - A pattern whose unload was carried by a STREAM that the ingress refused is named in no node
   list. The next STREAM reports the lost pattern unobserved, and the one before it shows only in
