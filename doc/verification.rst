@@ -1794,7 +1794,17 @@ The findings of the design review keep their tests in the review tables.
        block without its done bit and a record that runs past its block, then
        loads at run time an empty block, a block that ends at word 255, a
        header that runs past the array, a header with a reserved bit and the
-       good header again.
+       good header again. ``top_fuse_end`` boots and loads at run time blocks
+       whose records end at a zero slot mask (at the start of a word, across
+       two words or inside one, with random words behind it) or with fewer
+       than 16 bits left, at read latencies of 1, 2, 5 and 12 cycles. It reads
+       ``FUSE_STATUS`` every other cycle around the end of each load. The rise
+       of ``load_done`` and ``FUSE_LOAD_CYCLES`` must put the end inside the
+       model's window and no earlier than the last merge answer, which the
+       changes of ``mem_repair`` give, and at that answer when the last eFuse
+       answer came four or more cycles before it. ``top_fuse_end_reads`` runs
+       the same loads and fails when a word behind the end of a block's
+       records is read.
      - in make test
    * - Memory test, burn and boot
      - ``top_fuse_flow`` runs two insertions on every node. Each runs March

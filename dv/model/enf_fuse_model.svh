@@ -114,11 +114,17 @@ class enf_fuse_walk;
   bit              load_error;
   bit              header_error;
   int unsigned     words_read;
+  int unsigned     words_read_max;
+  int unsigned     words_walked;
+  int unsigned     merge_reads[$];
   int unsigned     blocks;
   int unsigned     cut_headers;
 
   // A record whose parity fails is not merged, but its slots may already have gone out while its
-  // bits arrived, so they are kept as doubtful rather than predicted either way.
+  // bits arrived, so they are kept as doubtful rather than predicted either way. The words that
+  // the loader must read are counted apart from those that it may read. A block ends its reads at
+  // the word that holds the last bit of a zero slot mask, or of its last record when fewer than 16
+  // bits remain, and the rest of a block with a failed record may or may not be read.
   function void run(input logic [WordWidth-1:0] words[FuseWords], input int unsigned node_count);
     int unsigned address = 0;
     bit merging = 1'b1;
@@ -127,6 +133,9 @@ class enf_fuse_walk;
     load_error = 1'b0;
     header_error = 1'b0;
     words_read = 0;
+    words_read_max = 0;
+    words_walked = 0;
+    merge_reads.delete();
     blocks = 0;
     cut_headers = 0;
     end_word = FuseWords;
@@ -134,6 +143,8 @@ class enf_fuse_walk;
       enf_fuse_block_header_t header = words[address];
       enf_fuse_header_e kind = enf_fuse_codec::header_kind(address, words[address]);
       words_read++;
+      words_read_max++;
+      words_walked++;
       if (kind == FUSE_HEADER_END) begin
         end_word = address;
         return;
@@ -149,28 +160,41 @@ class enf_fuse_walk;
         continue;
       end
       blocks++;
+      if (header.done && !merging) words_read_max += header.length;
+      if (header.done && merging) words_walked += header.length;
       if (header.done && merging) begin
         bit stream[$];
         int unsigned position = 0;
+        int unsigned needed = 0;
+        int unsigned first_read = words_read;
+        bit tail_open = 1'b0;
         for (int unsigned i = 1; i <= header.length && address + i < FuseWords; i++) begin
-          words_read++;
           for (int unsigned b = 0; b < WordWidth; b++) stream.push_back(words[address+i][b]);
         end
-        while (merging && stream.size() >= position + 16) begin
+        forever begin
           logic [3:0] mask;
           logic [FuseMemNumWidth-1:0] memory;
           bit ones;
           enf_fuse_merge_t slots[$];
+          int unsigned slot_reads[$];
           int unsigned start = position;
+          if (stream.size() < position + 16) begin
+            needed = position;
+            break;
+          end
           for (int unsigned i = 0; i < RepairSlots; i++) mask[i] = stream[position+i];
           position += RepairSlots;
-          if (mask == '0) break;
+          if (mask == '0) begin
+            needed = position;
+            break;
+          end
           for (int unsigned i = 0; i < FuseMemNumWidth; i++) memory[i] = stream[position+i];
           position += FuseMemNumWidth;
 
           // a record that runs past its block counts as one with bad parity, and the slots whose
           // bits did arrive may already have gone out
           if (stream.size() < start + enf_fuse_codec::record_bits(mask)) begin
+            needed = start + RepairSlots;
             for (int unsigned slot = 0; slot < RepairSlots; slot++) begin
               enf_fuse_merge_t merge;
               if (!mask[slot]) continue;
@@ -184,6 +208,7 @@ class enf_fuse_walk;
             end
             load_error = 1'b1;
             merging = 1'b0;
+            tail_open = 1'b1;
             break;
           end
           for (int unsigned slot = 0; slot < RepairSlots; slot++) begin
@@ -197,23 +222,58 @@ class enf_fuse_walk;
                 merge.address[i] = stream[position+i];
               end
               position += enf_fuse_codec::slot_width(slot);
-              if (merge.node < node_count) slots.push_back(merge);
+              if (merge.node < node_count) begin
+                slots.push_back(merge);
+                slot_reads.push_back(first_read + (position - 1) / WordWidth + 1);
+              end
             end
           end
           ones = 1'b0;
           for (int unsigned i = start; i <= position; i++) ones ^= stream[i];
           position++;
           if (ones) begin
+            needed = position;
             load_error = 1'b1;
             merging = 1'b0;
+            tail_open = 1'b1;
             foreach (slots[i]) doubtful.push_back(slots[i]);
-          end else begin
-            foreach (slots[i]) merges.push_back(slots[i]);
+            break;
+          end
+          foreach (slots[i]) begin
+            merges.push_back(slots[i]);
+            merge_reads.push_back(slot_reads[i]);
           end
         end
+        words_read += (needed + WordWidth - 1) / WordWidth;
+        words_read_max += tail_open ? header.length : (needed + WordWidth - 1) / WordWidth;
       end
       address += 1 + header.length;
     end
+  endfunction
+
+  // Earliest end of the load, in cycles after its start. Every read takes at least the latency,
+  // and each merge goes out no earlier than the answer that brings the last bit of its slot, at
+  // most every other cycle and behind the clear of a run-time load, and returns a round trip later.
+  function longint shortest(input int unsigned latency, input int unsigned node_count,
+                            input bit run_time);
+    longint cycles = longint'(words_read) * longint'(latency);
+    longint accept = run_time ? 0 : -2;
+    foreach (merge_reads[i]) begin
+      longint arrival = longint'(merge_reads[i]) * longint'(latency);
+      accept = arrival > accept + 2 ? arrival : accept + 2;
+    end
+    if (merge_reads.size() != 0 && accept + longint'(node_count) + 2 > cycles) begin
+      cycles = accept + longint'(node_count) + 2;
+    end
+    if (run_time && longint'(node_count) + 2 > cycles) cycles = longint'(node_count) + 2;
+    return cycles;
+  endfunction
+
+  // Latest end: a read of at most the latency and one more cycle per word, and the 768 cycles of
+  // parse and control-ring tail that 4,096 cycles leave beside 256 such reads at a latency of 12.
+  function longint longest(input int unsigned latency);
+    longint cycles = longint'(words_read_max) * (longint'(latency) + 1) + 768;
+    return cycles > 4095 ? 4095 : cycles;
   endfunction
 endclass
 
@@ -256,12 +316,10 @@ class enf_command_timing;
     return spans.size() - 1;
   endfunction
 
-  // The test saw no command waiting or running in this cycle. Only the analyze and the burn are
-  // held to their earliest end here, because the load's bound counts every record word of a done
-  // block, which the loader need not read.
+  // the test saw no command waiting or running in this cycle
   function void seen_idle(input longint cycle);
     foreach (spans[i]) begin
-      if (spans[i].code inside {CTRL_REPAIR_ANALYZE, CTRL_REPAIR_BURN} &&
+      if (spans[i].code inside {CTRL_REPAIR_ANALYZE, CTRL_REPAIR_BURN, CTRL_LOAD_FUSE} &&
           spans[i].arrival < cycle && spans[i].end_min > cycle) begin
         $error("fuse model: command %0d that arrived in cycle %0d ended by cycle %0d, %s %0d",
                spans[i].code, spans[i].arrival, cycle, "before its earliest end in cycle",
@@ -393,7 +451,11 @@ class enf_fuse_model;
   logic [15:0]     undefined;
   logic [WordWidth-1:0] analyze[3];
   int unsigned     last_load_reads;
+  int unsigned     last_load_reads_min;
+  int unsigned     last_load_words_walked;
   int unsigned     last_load_merges;
+  longint          load_min_cycles;
+  longint          load_max_cycles;
   int unsigned     blocks_burned;
   bit              node_error_open;
   bit              node_error_unsure;
@@ -414,6 +476,7 @@ class enf_fuse_model;
   longint          span_max_cycles[$];
   int unsigned     pulse_width;
   int unsigned     read_latency_min;
+  int unsigned     read_latency_max;
   int unsigned     command_pulses;
   int unsigned     command_reads;
   int unsigned     command_readbacks;
@@ -434,6 +497,7 @@ class enf_fuse_model;
     timing = new();
     pulse_width = 32'hF00;
     read_latency_min = 1;
+    read_latency_max = 12;
     foreach (powered[k]) powered[k] = 1'b1;
     foreach (unrepairable[k]) unrepairable[k] = '0;
     core_reset();
@@ -548,9 +612,12 @@ class enf_fuse_model;
     load_done = !walk.header_error;
     load_error = walk.load_error;
     header_error = walk.header_error;
-    last_load_reads = walk.words_read;
+    last_load_reads = walk.words_read_max;
+    last_load_reads_min = walk.words_read;
+    last_load_words_walked = walk.words_walked;
     last_load_merges = walk.merges.size();
-    command_reads += walk.words_read;
+    load_min_cycles = walk.shortest(read_latency_min, node_count, run_time);
+    load_max_cycles = walk.longest(read_latency_max);
     refresh();
   endfunction
 
@@ -814,8 +881,9 @@ class enf_fuse_model;
     timing.spans[span].start_min = first_cycle - 1;
     timing.spans[span].start_max = first_cycle - 1;
     timing.first_from_reset = 1'b1;
-    span_min_cycles.push_back(longint'(last_load_reads) * longint'(read_latency_min));
-    span_max_cycles.push_back(last_cycle - first_cycle);
+    span_min_cycles.push_back(load_min_cycles);
+    span_max_cycles.push_back(last_cycle - first_cycle < load_max_cycles ?
+                              last_cycle - first_cycle : load_max_cycles);
     plan_commands();
   endfunction
 
@@ -873,7 +941,7 @@ class enf_fuse_model;
     case (code)
       CTRL_REPAIR_ANALYZE: cycles = analyze_cycles();
       CTRL_REPAIR_BURN: if (!burn_refused) cycles = analyze_cycles() + fuse_cycles;
-      CTRL_LOAD_FUSE: if (fuse_cycles > cycles) cycles = fuse_cycles;
+      CTRL_LOAD_FUSE: cycles = load_min_cycles;
       default: ;
     endcase
     return cycles;
@@ -881,6 +949,7 @@ class enf_fuse_model;
 
   function longint longest_run(input int unsigned code);
     longint width = pulse_width == 0 ? 1 : longint'(pulse_width);
+    if (code == CTRL_LOAD_FUSE) return load_max_cycles;
     return 300 * longint'(node_count) + 6000 + longint'(command_pulses) * (width + 16) +
         longint'(command_reads + command_readbacks) * 26;
   endfunction

@@ -42,6 +42,7 @@ package enf_tb_env_pkg;
   `include "enf_test_regs.svh"
   `include "enf_test_regs_reset.svh"
   `include "enf_test_fuse.svh"
+  `include "enf_test_fuse_end.svh"
   `include "enf_test_regs_irq.svh"
   `include "enf_test_tap.svh"
   `include "enf_test_tap_host.svh"

@@ -153,6 +153,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       fuse_test = enf_fuse_test_create(env, name, kind);
       return fuse_test;
     end
+    "top_fuse_end": begin
+      enf_test_fuse_end fuse_end = new(env, name);
+      return fuse_end;
+    end
     "top_tap_route", "top_tap_drop", "top_tap_trst", "top_axis_route", "top_axis_backpressure",
         "top_ports_ownership", "top_ports_reset", "top_noaxis_ports", "top_ports_handover",
         "top_ports_lock", "top_ports_trst", "top_ports_core_reset_tap", "top_ports_power": begin
