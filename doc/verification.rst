@@ -198,14 +198,28 @@ grant. A disable up to the last done pulse keeps the records and done pulses
 of cycle t and earlier, records command error 7 and leaves on page 4 the lanes
 of a grant that the node held by cycle t, and a later disable stops nothing. A
 power-off keeps only the unrepairable flags of the results that the BIRAs
-delivered by cycle t, five cycles after their done pulses. A session without
-memories that a disable stops in its counting cycle records error 7 and stays
-in progress for two more cycles. The model settles a stop when the next word
-reaches the node, and it fails the test when it cannot yet tell whether the
-node was granted early enough to have a record by cycle t, which needs a word
-within a few cycles of the stop at a node past node 11. Where a repair command
-or an open pointer leaves the grant without a known cycle, the outcome of the
-stop stays open.
+delivered by cycle t, five cycles after their done pulses, and the node
+interrupt events that the session raised before it: ``mbist_fail`` at the done
+pulse of a memory with records, and ``mbist_done`` when the session ended in
+cycle d+7 at or before cycle t. The specification gives no cycle for the rise of
+``mbist_fail`` after a done pulse, so a done pulse within three cycles of the
+power-off leaves that event open until software clears the bit. A session
+without memories that a disable stops in its counting cycle records error 7
+and stays in progress for two more cycles.
+
+The model applies a stop at the node in cycle t+1, whether or not a word passes
+the node then. At node k the scheduler model has by then decided the grants up
+to about cycle t+1-k only, because the requests of the nodes before it are not
+yet all known. A session that has no grant by that cycle may still have been
+granted early enough to have a record by cycle t when t+1-k lies more than ten
+cycles before t, that is at a node past node 11. The model then holds the stop
+until the scheduler model reaches cycle t, at most k cycles of input later, and
+settles it from the grant without waiting for a word. Until then the page 4
+words, the MBIST status bits, the unrepairable flags and the interrupt events
+of the session are left open. A packet, ``ACTION`` or ``STORE_REMOVE`` write or
+soft repair that reaches the node in that time leaves the stop open as well.
+Where a repair command or an open pointer leaves the grant without a known
+cycle, the outcome of the stop stays open.
 
 ``BIST_STATUS`` is compared in full, in the cycle in which the APB read or the
 check stage of the controller frame takes it, while no request is
@@ -1776,6 +1790,15 @@ The findings of the design review keep their tests in the review tables.
        ``top_mbist_stop_empty`` disables a node in the counting cycle of a
        session without memories, which records error 7, and one cycle later,
        which records nothing.
+       ``top_mbist_stop_quiet`` runs on the 64-node build and stops sessions
+       at nodes 40 to 60 before the model has decided their grants, by
+       disables after a completed memory and in the cycle before the grant
+       and by power-offs in a session and after its end. For 1,200 cycles
+       after each stop no ring word is sent, and ``BIST_STATUS`` and the
+       node's ``STATUS``, ``IRQ_STATUS``, ``UNREPAIRABLE`` and page 4 and 7
+       words are read one after another. Every node register read later than
+       the model's settling window of 24 cycles after the stop must match the
+       model in full.
      - in make test
    * - MBIST, BIRA and soft repair
      - ``top_mbist_repair`` on the default build and ``nobira_mbist_repair``

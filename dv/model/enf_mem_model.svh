@@ -549,6 +549,16 @@ class enf_mem_node;
   bit indeterminate;
   bit flags_unsure;
 
+  // stops that wait for the scheduler to reach their cycle
+  bit stop_deferred;
+  bit flags_deferred;
+  longint flags_stop;
+  enf_mem_test flags_tests[$];
+
+  // node interrupt events of a session cut by a power-off, raised once or left open
+  logic [8:0] irq_raise;
+  logic [8:0] irq_open;
+
   // MBIST and REPAIR packet words at the node
   logic [WordWidth-1:0] words[10];
   bit stream_ignored;
@@ -575,11 +585,16 @@ class enf_mem_node;
     session_open = 1'b0;
     reset_partition();
     flags_unsure = 1'b0;
+    flags_deferred = 1'b0;
+    flags_stop = -1;
+    flags_tests.delete();
+    irq_raise = '0;
+    irq_open  = '0;
   endfunction
 
   function void reset_partition();
     // results that reached the always-on flags before the power-off are unknown
-    if (session_open) begin
+    if (session_open || stop_deferred) begin
       if (mem_enable_bira) begin
         foreach (outcome[i]) begin
           if (!outcome[i].result.repairable && !unrepairable[outcome[i].memory])
@@ -608,6 +623,7 @@ class enf_mem_node;
     session_open  = 1'b0;
     session_empty = 1'b0;
     session_last = -1;
+    stop_deferred = 1'b0;
     stop_cycle = -1;
     lanes_pending = 1'b0;
     outcome.delete();
@@ -658,6 +674,12 @@ class enf_mem_node;
     other.settle_until = settle_until;
     other.indeterminate = indeterminate;
     other.flags_unsure = flags_unsure;
+    other.stop_deferred = stop_deferred;
+    other.flags_deferred = flags_deferred;
+    other.flags_stop = flags_stop;
+    other.flags_tests = flags_tests;
+    other.irq_raise = irq_raise;
+    other.irq_open = irq_open;
     other.words = words;
     other.stream_ignored = stream_ignored;
     other.capture_ignored = capture_ignored;
@@ -676,7 +698,9 @@ class enf_mem_node;
         setup == other.setup && log_entries.size() == other.log_entries.size() &&
         log_overflow == other.log_overflow && session_open == other.session_open &&
         indeterminate == other.indeterminate && lanes_granted == other.lanes_granted &&
-        lanes_pending == other.lanes_pending && session_last == other.session_last;
+        lanes_pending == other.lanes_pending && session_last == other.session_last &&
+        stop_deferred == other.stop_deferred && flags_deferred == other.flags_deferred &&
+        irq_raise == other.irq_raise && irq_open == other.irq_open;
   endfunction
 
   // A session with memories ends when the test has seen it end. One without memories still holds
@@ -806,18 +830,94 @@ class enf_mem_node;
   // their done pulses, by the cycle before the partition reset, have set the always-on flags. The
   // cutoff counts from the start of the lanes.
   function void power_off_flags(input longint stop, input longint cutoff, input int unsigned lanes);
-    enf_lane_plan plan = lane_plan(outcome, lanes);
     if (!session_open) return;
-    if (mem_enable_bira) begin
-      foreach (outcome[i]) begin
-        int unsigned m = outcome[i].memory;
-        if (plan.done_cycle(m) + 5 <= cutoff && !outcome[i].result.repairable)
-          unrepairable[m] = 1'b1;
-      end
-    end
+    cut_flags(outcome, cutoff, lanes);
+    if (cutoff >= 0) cut_events(outcome, cutoff + 5, lanes);
     stop_cycle   = stop;
     session_open = 1'b0;
     outcome.delete();
+  endfunction
+
+  function void cut_flags(input enf_mem_test tests[$], input longint cutoff,
+                          input int unsigned lanes);
+    enf_lane_plan plan = lane_plan(tests, lanes);
+    if (!mem_enable_bira) return;
+    foreach (tests[i]) begin
+      int unsigned m = tests[i].memory;
+      if (plan.done_cycle(m) + 5 <= cutoff && !tests[i].result.repairable) unrepairable[m] = 1'b1;
+    end
+  endfunction
+
+  // The partition flags drop with a power-off in cycle e, counted from the start of the lanes,
+  // but the always-on interrupt status keeps the rise of mbist_fail at a completed memory with
+  // records and of mbist_done at the end of the session, in cycle d+7 of the last done pulse.
+  // The specification gives no cycle for mbist_fail after a done pulse, so a done pulse within
+  // three cycles of the power-off leaves the event open.
+  function void cut_events(input enf_mem_test tests[$], input longint power_off,
+                           input int unsigned lanes);
+    enf_lane_plan plan = lane_plan(tests, lanes);
+    longint first_fail = 64'h3FFF_FFFF_FFFF_FFFF;
+    foreach (tests[i]) begin
+      if (tests[i].records.size() != 0 && plan.done_cycle(tests[i].memory) < first_fail)
+        first_fail = plan.done_cycle(tests[i].memory);
+    end
+    if (!fail) cut_event(1, first_fail, power_off, 3);
+    if (tests.size() != 0) cut_event(0, plan.last_done + 7, power_off, 0);
+  endfunction
+
+  function void cut_event(input int index, input longint visible, input longint power_off,
+                          input longint margin);
+    if (visible <= power_off - margin) irq_raise[index] = 1'b1;
+    else if (visible <= power_off) irq_open[index] = 1'b1;
+  endfunction
+
+  // A stop whose grant the scheduler has not yet decided. The session counts as over at once,
+  // and its outcome is settled once the scheduler reaches the stop cycle.
+  function void defer_stop(input longint stop);
+    if (!session_open) return;
+    session_open  = 1'b0;
+    stop_deferred = 1'b1;
+    stop_cycle    = stop;
+  endfunction
+
+  // A power-off whose grant the scheduler has not yet decided. The partition state is lost in any
+  // case, and the always-on flags and interrupt events wait for the grant.
+  function void defer_power_off(input longint stop);
+    if (!session_open) return;
+    flags_deferred = 1'b1;
+    flags_stop = stop;
+    flags_tests = outcome;
+    stop_cycle = stop;
+    session_open = 1'b0;
+    outcome.delete();
+  endfunction
+
+  // flags of a deferred power-off, from the cycle in which the lanes started
+  function void settle_flags(input bit known, input longint lane_start, input int unsigned lanes);
+    if (!flags_deferred) return;
+    if (!known) begin
+      flags_unsure  = 1'b1;
+      irq_open[1:0] = 2'b11;
+    end else if (lane_start >= 0) begin
+      cut_flags(flags_tests, flags_stop - 5 - lane_start, lanes);
+      cut_events(flags_tests, flags_stop - lane_start, lanes);
+    end
+    flags_deferred = 1'b0;
+    flags_tests.delete();
+  endfunction
+
+  // A packet or action that reaches the node before a deferred stop is settled leaves the stop
+  // open, as a stop of unknown timing does.
+  function void abandon_deferred();
+    if (!stop_deferred) return;
+    stop_deferred = 1'b0;
+    session_open  = 1'b1;
+    stop_session();
+  endfunction
+
+  // the flags that a deferred power-off may still set are open
+  function bit flags_open();
+    return flags_unsure || flags_deferred;
   endfunction
 
   // a stop whose timing the model does not know leaves the outcome open
@@ -847,6 +947,7 @@ class enf_mem_node;
     int code;
     logic [WordWidth-1:0] elements[8];
     foreach (elements[i]) elements[i] = words[2+i];
+    abandon_deferred();
     code = CMD_ERR_NONE;
     if (in_session(latch)) code = CMD_ERR_SESSION_BUSY;
     else if (scan_busy) code = CMD_ERR_SCAN_BUSY;
@@ -934,6 +1035,7 @@ class enf_mem_node;
                       input bit from_register);
     logic [3:0] code = word[3:0];
     int error = CMD_ERR_NONE;
+    abandon_deferred();
     if (in_session(latch) || from_register && latch == mbist_latch) begin
       error = CMD_ERR_SESSION_BUSY;
     end else if (latch - 1 == action_latch || from_register && latch == repair_latch) begin
@@ -1016,6 +1118,7 @@ class enf_mem_node;
 
   // node register STORE_REMOVE
   function void store_remove(input int m, input logic [RepairSlots-1:0] mask);
+    abandon_deferred();
     if (mask[0]) {store[m].slots.row0_enable, store[m].slots.row0} = '0;
     if (mask[1]) {store[m].slots.row1_enable, store[m].slots.row1} = '0;
     if (mask[2]) {store[m].slots.column0_enable, store[m].slots.column0} = '0;
@@ -1024,6 +1127,7 @@ class enf_mem_node;
 
   // soft repair from command 4, refused like an APB action while a session is in progress
   function bit soft_repair_request();
+    abandon_deferred();
     if (session_open) begin
       record_error(CMD_ERR_SESSION_BUSY);
       return 1'b0;
@@ -1131,13 +1235,13 @@ class enf_mem_node;
   endfunction
 
   function bit uncertain(input longint latch);
-    return in_session(latch) || latch < settle_until || indeterminate;
+    return in_session(latch) || latch < settle_until || indeterminate || stop_deferred;
   endfunction
 
   function logic [WordWidth-1:0] status_care(input longint latch);
     enf_node_status_t free;
     free = '0;
-    free.unrepairable = flags_unsure;
+    free.unrepairable = flags_open();
     free.repair_pending = unsure_mask() != '0;
     if (uncertain(latch)) begin
       free.fail_log_overflow = 1'b1;
@@ -1281,7 +1385,7 @@ class enf_mem_node;
       end
       7, 12, 13, 14, 15: begin
         int m;
-        if (unsure || flags_unsure) return '0;
+        if (unsure || flags_open()) return '0;
         if (page == 7) return index == 4 ? ~unsure_mask() : '1;
         if (!mem_enable_bira) return '1;
         m = 8 * (page - 12) + (index - 1) / 2;
@@ -1290,7 +1394,7 @@ class enf_mem_node;
       8, 9, 10, 11: begin
         int m = 8 * (page - 8) + (index - 1) / 2;
         logic [WordWidth-1:0] care = slot_care(repair[m], index % 2 == 0);
-        if (unsure || flags_unsure) care[31] = 1'b0;
+        if (unsure || flags_open()) care[31] = 1'b0;
         if (latch < settle_until || this.unsure[m] != '0) return '0;
         return care;
       end

@@ -1271,7 +1271,11 @@ class enf_model_world;
     if (ctx.node_writes.exists(cycle)) writes = ctx.node_writes[cycle];
     if (!ring_valid && writes.size() == 0) begin
       for (int k = 0; k < int'(node_count); k++) begin
-        if (off_due(k, cycle + k + 2)) catch_up(k, cycle + k + 2);
+        if (off_due(k, cycle + k + 2) || stop_due(k, cycle + k + 2)) catch_up(k, cycle + k + 2);
+      end
+      if (stops_deferred()) begin
+        sched_advance(cycle + 2);
+        take_grants();
       end
       return;
     end
@@ -1279,7 +1283,10 @@ class enf_model_world;
       longint latch = cycle + k + 2;
       bit written = 1'b0;
       foreach (writes[i]) written |= writes[i].node == k;
-      if (!ring_valid && !written) continue;
+      if (!ring_valid && !written) begin
+        if (off_due(k, latch) || stop_due(k, latch)) catch_up(k, latch);
+        continue;
+      end
       catch_up(k, latch);
 
       // a write that reaches the node in the cycle before the word's latch edge commits a
@@ -1304,6 +1311,25 @@ class enf_model_world;
       effective = ctx.events[id].sampled + 2;
       if (effective > node_time[k] && effective <= latch) return 1'b1;
     end
+    return 1'b0;
+  endfunction
+
+  // A disable stops the session of an idle node at its own edge too, so that the session is
+  // settled without waiting for the next word.
+  function bit stop_due(input int k, input longint latch);
+    if (!mem[k].session_open) return 1'b0;
+    foreach (ctx.node_events[k].ids[i]) begin
+      int id = ctx.node_events[k].ids[i];
+      longint effective;
+      if (ctx.events[id].is_power || ctx.events[id].value) continue;
+      effective = ctx.events[id].sampled + 1;
+      if (effective > node_time[k] && effective <= latch) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit stops_deferred();
+    foreach (mem[k]) if (mem[k].stop_deferred || mem[k].flags_deferred) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1351,8 +1377,10 @@ class enf_model_world;
   // The outcome of a disable or power-off that the engine first sees in cycle t, from the
   // session's grant. A disable after the last done pulse stops nothing. Without a grant by cycle
   // t+1 the lanes never started, and a grant after the scheduler horizon starts its lanes too
-  // late for any record by cycle t when the horizon is at most ten cycles short of it. Where a
-  // repair command or an unknown pointer leaves the grants inexact, the outcome stays open.
+  // late for any record by cycle t when the horizon is at most ten cycles short of it. Further
+  // down the ring the horizon lags the stop by up to the node number, so such a stop is settled
+  // once the scheduler reaches cycle t. Where a repair command or an unknown pointer leaves the
+  // grants inexact, the outcome stays open.
   function void mbist_stop(input int k, input longint stop, input bit powered_off,
                            input longint horizon);
     enf_mem_node node = mem[k];
@@ -1363,6 +1391,16 @@ class enf_model_world;
     end
     sched_advance(horizon);
 
+    if (!irq.was_granted(k) && irq.sched_cycle < stop - 10) begin
+      if (powered_off) node.defer_power_off(stop);
+      else node.defer_stop(stop);
+      return;
+    end
+    mbist_stop_outcome(k, stop, powered_off);
+  endfunction
+
+  function void mbist_stop_outcome(input int k, input longint stop, input bit powered_off);
+    enf_mem_node node = mem[k];
     if (irq.was_granted(k) ? !irq.grant_exact[k] : irq.unsure || !irq.pointer_known) begin
       if (!powered_off) node.stop_session();
       return;
@@ -1377,17 +1415,25 @@ class enf_model_world;
       end
       return;
     end
-
-    if (irq.sched_cycle < stop - 10) begin
-      $error("model: node %0d stopped in cycle %0d with the scheduler known only to cycle %0d", k,
-             stop, irq.sched_cycle);
-      if (!powered_off) node.stop_session();
-      irq.stopped(k);
-      return;
-    end
     if (powered_off) node.power_off_flags(stop, -1, 1);
     else node.stop_timed(stop, -1, 1, 0);
     node.lanes_pending = irq.sched_cycle < stop;
+  endfunction
+
+  // A deferred stop of cycle t once the scheduler has decided the grants of cycle t. A session
+  // that its grant let end before the stop goes on as if never stopped.
+  function void mbist_settle(input int k);
+    enf_mem_node node = mem[k];
+    if (node.stop_deferred && irq.sched_cycle >= node.stop_cycle) begin
+      node.stop_deferred = 1'b0;
+      node.session_open  = 1'b1;
+      mbist_stop_outcome(k, node.stop_cycle, 1'b0);
+    end
+    if (node.flags_deferred && irq.sched_cycle >= node.flags_stop) begin
+      bit granted = irq.was_granted(k) && irq.grant_cycle[k] <= node.flags_stop;
+      bit known = granted ? irq.grant_exact[k] : !irq.unsure && irq.pointer_known;
+      node.settle_flags(known, granted ? irq.grant_cycle[k] + 2 : -1, irq.grant_lanes[k]);
+    end
   endfunction
 
   // Scheduler brought up to a cycle with the stops of requesting nodes in their own cycles
@@ -1403,6 +1449,9 @@ class enf_model_world;
       sched_stop(k, stop);
     end
     irq.advance(horizon, ctx.mem, ctx.fuse_open_until);
+    for (int n = 0; n < int'(node_count); n++) begin
+      if (mem[n].stop_deferred || mem[n].flags_deferred) mbist_settle(n);
+    end
   endfunction
 
   // the earliest stop of a requesting node whose request falls by the horizon
@@ -1429,6 +1478,7 @@ class enf_model_world;
   // A node stopped in cycle t lowers its request in cycle t+1, so the scheduler can still grant
   // it in that cycle, and a grant that it holds is 0 from cycle t+2.
   function void sched_stop(input int k, input longint stop);
+    mbist_settle(k);
     if (irq.grant[k] != 0 ? !irq.grant_exact[k] : irq.unsure || !irq.pointer_known) begin
       irq.unsure = 1'b1;
     end
@@ -1594,8 +1644,12 @@ class enf_model_world;
     if (latch < ctx.fuse_open_until) known.unrepairable = 1'b0;
     flags = {lost_at(k, latch), 1'b0, status.capture_overrun, status.stream_error, config_error[k],
              status.scan_fail, status.unrepairable, status.mbist_fail, status.mbist_done};
-    flags_known = {2'b11, known.capture_overrun, known.stream_error, 1'b1, known.scan_fail,
-                   known.unrepairable, known.mbist_fail, known.mbist_done};
+    flags_known = {1'b1, !mem[k].stop_deferred, known.capture_overrun, known.stream_error, 1'b1,
+                   known.scan_fail, known.unrepairable, known.mbist_fail, known.mbist_done};
+    if (mem[k].flags_deferred) flags_known[1:0] = 2'b00;
+    flags_known &= ~mem[k].irq_open;
+    irq.node_status[k] |= mem[k].irq_raise;
+    mem[k].irq_raise = '0;
     irq.sample(k, flags, flags_known, mem[k].error_count);
   endfunction
 
@@ -2362,7 +2416,10 @@ class enf_ref_model;
 
   function void node_irq_clear(input int node, input logic [8:0] mask);
     irq_sync();
-    foreach (worlds[i]) worlds[i].irq.node_clear(node, mask);
+    foreach (worlds[i]) begin
+      worlds[i].irq.node_clear(node, mask);
+      worlds[i].mem[node].irq_open &= ~mask;
+    end
   endfunction
 
   // node register CFG_STAGE0 to CFG_STAGE2, cleared by a power-off that no word has passed yet

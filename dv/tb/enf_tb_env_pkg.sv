@@ -57,6 +57,7 @@ package enf_tb_env_pkg;
   `include "enf_test_mbist_ignored.svh"
   `include "enf_test_mbist_ignored_cut.svh"
   `include "enf_test_mbist_stop.svh"
+  `include "enf_test_mbist_stop_quiet.svh"
   `include "enf_test_mbist_example.svh"
   `include "enf_test_mbist_throughput.svh"
   `include "enf_test_mbist_cap.svh"

@@ -216,6 +216,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_mbist_stop mbist_stop = new(env, name);
       return mbist_stop;
     end
+    "top_mbist_stop_quiet": begin
+      enf_test_mbist_stop_quiet mbist_stop_quiet = new(env, name);
+      return mbist_stop_quiet;
+    end
     "top_mbist_example": begin
       enf_test_mbist_example mbist_example = new(env, name);
       return mbist_example;
