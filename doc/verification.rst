@@ -122,9 +122,16 @@ of a node is read after its first error. A burn that ``header_error`` does not
 refuse runs for that plus at least one pulse and one low cycle per bit that it
 pulses, up to the word that fails its read-back, one read latency less one
 cycle per read-back, because the strobe can fall in the low cycle after a
-pulse, and one read latency per word that the walk after it reads. A load runs
-for at least one read latency per word read. The upper bound is that of an
-analyze of every node, plus the pulses and reads. The specification gives no
+pulse, and one read latency per word that the walk after it reads. The upper
+bound of an analyze or a burn is that of an analyze of every node, plus the
+pulses and reads. A load runs for at least one read latency per word that it
+must read. A block's reads end at the word that holds the last bit of a zero
+slot mask, or of its last record when fewer than 16 bits are left. The last
+merge of a load answers no earlier than a control-ring round trip after the read
+that brings its last bit, with one merge every other cycle and, at run time,
+behind the clear. A load ends at the latest after one read latency and one cycle
+per word that it may read, plus 768 cycles, and within 4,096 cycles. The
+specification gives no
 command a length to the cycle. It leaves open the cycle of a command's first
 control-ring access after its start, the cycle of the done pulse after the last
 answer, when a load reads the next word after an answer, and the gaps around
@@ -135,9 +142,7 @@ later. When a start window spans the arrival, the model leaves the overflow
 count open and says so in the log. The queue level and the busy bit of
 ``FUSE_STATUS`` are compared outside these windows. The test closes every
 window when it reads the queue empty and no command running, and it fails when
-that read comes before the earliest end of an analyze or a burn. The bound of a
-load is not held to this check, because it counts every record word of a block
-with its done bit, and the loader stops reading a block at a slot mask of zero.
+that read comes before the earliest end of an analyze, a burn or a load.
 
 The effects of the commands on the repair state are applied in queue order once
 the sessions that were open when the first of them found the queue empty and no

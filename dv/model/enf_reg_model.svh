@@ -340,12 +340,6 @@ class enf_irq_model;
     return grant[k] != 0 || (grant_lanes[k] != 0 && grant_cycle[k] > request_cycle[k]);
   endfunction
 
-  // a stop that the model applies late leaves the following grants unsure until all is idle
-  function void stopped(input int unsigned k);
-    if (request[k] != 0) unsure = 1'b1;
-    release_at[k] = Never;
-  endfunction
-
   // the request falls because the session ended or stopped
   function void release_session(input int unsigned k);
     bit granted = grant[k] != 0;

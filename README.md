@@ -290,13 +290,21 @@ inverted; that was not repeated on this netlist.
   command that ends earlier fails the test. `FUSE_STATUS` busy and `BIST_STATUS` are compared in
   full outside the windows. After a command, grants have no known cycle until the scheduler is
   idle, and meanwhile only the scheduler pointer of `BIST_STATUS` is compared. The window of a
-  load counts every record word of a block as read, while the loader stops at a slot mask of
-  zero, so its earliest end can lie after the design's (65 cycles in `top_fuse_images`). No test
-  compares `FUSE_STATUS` near the end of such a load.
-- The reference model settles a stopped MBIST session when the next word reaches the node, and
-  fails the test when it cannot yet tell whether the node was granted early enough to have a
-  record by the stop. A test must therefore send a word within a few cycles of a stop at a node
-  past node 11.
+  load follows the words that the specification says are read, the answer of the last merge
+  and the 4,096-cycle budget, which leaves 768 cycles for the parse and the control-ring tail.
+  `top_fuse_end` polls `FUSE_STATUS` around the end of loads whose blocks end at a slot mask of
+  zero or with fewer than 16 bits left.
+- The fuse loader reads up to two eFuse words behind the word that holds a block's zero slot
+  mask, which the specification says are not read (word 19 of a block whose mask ends in word
+  18, at a read latency of 5). The merges, the end of the load and `FUSE_STATUS` are not affected. The
+  test that counts the reads (`top_fuse_end_reads`) fails and is listed as known in the suite.
+- At a node past node 11 the reference model holds an MBIST stop until its scheduler model has
+  decided the grants of the stop cycle, at most as many cycles as the node number, and leaves
+  the session's page 4 words, status bits, unrepairable flags and interrupt events open until
+  then. A packet, an `ACTION` or `STORE_REMOVE` write or a soft repair that reaches the node in
+  that time leaves the outcome of the stop open. Page 4 is left open for 24 cycles after every
+  stop. The rise of the `mbist_fail` interrupt from a done pulse within three cycles before a
+  power-off stays open, because the specification gives no cycle for it.
 - A fuse header that a core reset cut short is walked over as one word, so each such reset costs
   one word of the array. A header with a reserved bit, or with the done bit beside a wrong
   complement, stops a load with `header_error`, and burns are refused until a load finds no such
