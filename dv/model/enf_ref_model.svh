@@ -28,7 +28,7 @@ typedef struct {
   enf_source_e          other_source;
   bit                   axis_offered;
   bit                   tap_close;
-  bit                   tap_reset;
+  bit                   tap_stale;
 
   // what the ports offered, for the model's own grant
   logic [WordWidth-1:0] axis_data;
@@ -57,7 +57,8 @@ typedef struct {
 
 typedef enum int {
   FORK_NONE,
-  FORK_AVAIL
+  FORK_AVAIL,
+  FORK_LAST_ERROR
 } enf_fork_kind_e;
 
 // a register setting that takes effect at an edge
@@ -69,11 +70,21 @@ typedef struct {
   int unsigned release_time;
 } enf_setting_t;
 
-// a pushed TAP word: the edges at which it can first transfer into the ingress
+// A pushed TAP word: the edges at which it can first transfer into the ingress, and for a word
+// still in the FIFO at a TCK reset the last abort cycle of that reset.
 typedef struct {
   longint earliest;
   longint latest;
+  longint cut_by;
 } enf_tap_window_t;
+
+// The cycles in which the abort of a TCK reset can act at the ingress. The pulse comes in cycle
+// e+1, so it acts on the words sampled at edge e+2.
+typedef struct {
+  longint earliest;
+  longint latest;
+  bit     assigned;
+} enf_tap_abort_t;
 
 typedef struct {
   enf_fork_kind_e kind;
@@ -382,6 +393,21 @@ class enf_model_world;
   bit discard_held;
   bit frame_order;
 
+  // The specification does not order the last error of a test-port word dropped at the edge of
+  // another error, so the world splits and keeps the other error as the alternative.
+  bit last_error_open;
+  logic [3:0] other_code;
+  logic [WordWidth-1:0] other_header;
+
+  // abort cycle of the last TCK reset in this world, and what it decided
+  longint tap_abort;
+  int tap_abort_id;
+  longint abort_done;
+  bit abort_acted;
+  bit abort_closed;
+  bit abort_cut;
+  bit abort_grant;
+
   // egress
   bit egress_return;
   int unsigned egress_crc;
@@ -436,6 +462,12 @@ class enf_model_world;
     avail_high.delete();
     in_packet = 1'b0;
     discarding = 1'b0;
+    tap_abort = Never;
+    tap_abort_id = 0;
+    abort_done = -1;
+    last_error_open = 1'b0;
+    other_code = '0;
+    other_header = '0;
     header = '0;
     remaining = 0;
     payload_index = 0;
@@ -500,6 +532,11 @@ class enf_model_world;
     other.avail_high = avail_high;
     other.in_packet = in_packet;
     other.discarding = discarding;
+    other.tap_abort = tap_abort;
+    other.tap_abort_id = tap_abort_id;
+    other.abort_done = abort_done;
+    other.other_code = other_code;
+    other.other_header = other_header;
     other.header = header;
     other.remaining = remaining;
     other.payload_index = payload_index;
@@ -566,6 +603,7 @@ class enf_model_world;
       end
     end
     if (!same_choices(other, cycle) || !other.same_choices(this, cycle)) return 1'b0;
+    if ((tap_abort >= cycle || other.tap_abort >= cycle) && tap_abort != other.tap_abort) return 1'b0;
     if (in_packet != other.in_packet || discarding != other.discarding ||
         header != other.header || remaining != other.remaining ||
         payload_index != other.payload_index || crc != other.crc ||
@@ -866,6 +904,17 @@ class enf_model_world;
     bit axis_must;
     bit needs_credit = axis_needs_credit(in);
 
+    // A word pushed before a TCK reset can still transfer up to edge e+1, where it no longer has
+    // to, and never from edge e+2 on.
+    if (in.tap_stale && cycle >= tap_abort) begin
+      if (tap_seen) port_fault(cycle, "TAP bridge word taken at edge e+2 or later of a TCK reset");
+      abort_cut = in.tap_must && cycle == tap_abort && owner == OWNER_TAP;
+      in.tap_may = 1'b0;
+      in.tap_must = 1'b0;
+    end else if (in.tap_stale && cycle == tap_abort - 1) begin
+      in.tap_must = 1'b0;
+    end
+
     // ready of the AXI4-Stream port under the credit rule
     axis_may = in.axis_offered && (!needs_credit || credit_held());
     axis_must = axis_may;
@@ -999,6 +1048,7 @@ class enf_model_world;
   function void ingress(input longint cycle, input enf_model_input_t in);
     enf_owner_e owner_before;
     bit dropped;
+    longint errors_before = error_total;
     logic [WordWidth-1:0] frame_word;
     ring_valid = 1'b0;
     ring_made = 1'b0;
@@ -1016,6 +1066,10 @@ class enf_model_world;
     refused_word = 1'b0;
     discard_held = 1'b0;
     frame_order = 1'b0;
+    abort_acted = 1'b0;
+    abort_closed = 1'b0;
+    abort_cut = 1'b0;
+    abort_grant = 1'b0;
 
     // a register clear acts ahead of an error counted at the same edge
     foreach (ctx.error_clears[i]) begin
@@ -1034,9 +1088,19 @@ class enf_model_world;
     if (dropped) in.tp_valid = 1'b0;
     check_stage(cycle, in);
 
+    // the first grant after an abort, and a closure of a TAP packet that the model did not make
+    abort_grant = cycle == abort_done + 1 && owner_before == OWNER_NONE && (in.tp_valid ||
+        in.other_valid && in.other_source == SRC_AXIS || axis_waits);
+    if (in.tap_close && !(ring_made && port_source == SRC_TAP)) begin
+      port_fault(cycle, "TAP bridge packet closed by the ingress where the model keeps it open");
+    end
+
     // A dropped word counts from the next cycle, so a controller frame word of the same edge
     // reads the counters and the last error without it.
     if (dropped) begin
+      last_error_open = error_total != errors_before;
+      other_code = last_code;
+      other_header = last_header;
       frame_word = ring_data;
       count_error(ERR_OWNERSHIP, in.tp_data, cycle);
       if (ring_owner == OwnerHead && ring_index >= 1 && ring_index <= 5) begin
@@ -1065,10 +1129,18 @@ class enf_model_world;
     end
     idle = !valid && owner_idle(in);
 
-    // the TAP bridge was reset in mid-packet
-    if (in.tap_close && in_packet && port_source == SRC_TAP) begin
-      ring_packet = header_cycle;
-      bad_trailer(cycle, ERR_TAP_ABORT);
+    // the abort of a TCK reset ends the TAP bridge's ownership and closes its packet
+    if (cycle == tap_abort && owner == OWNER_TAP) begin
+      abort_acted = 1'b1;
+      abort_done = cycle;
+      if (in_packet) begin
+        ring_packet = header_cycle;
+        bad_trailer(cycle, ERR_TAP_ABORT);
+        abort_closed = 1'b1;
+      end
+      discarding = 1'b0;
+      idle_count = 0;
+      release_count = 0;
       owner = OWNER_NONE;
       return;
     end
@@ -1080,15 +1152,6 @@ class enf_model_world;
         stall_trailer(cycle);
         deferred_trailer = 1'b1;
       end
-      return;
-    end
-
-    // a TCK reset ends a discard of TAP bridge words and releases the ring
-    if (discarding && discard_source == SRC_TAP && in.tap_reset) begin
-      discarding = 1'b0;
-      owner = OWNER_NONE;
-      idle_count = 0;
-      release_count = 0;
       return;
     end
 
@@ -1260,6 +1323,12 @@ class enf_model_world;
         end
         if (choice == 0) avail_high[request.event_id] = request.latch_edge;
         else avail_low[request.event_id] = request.latch_edge + 1;
+      end
+      FORK_LAST_ERROR: begin
+        if (choice == 1) begin
+          last_code = other_code;
+          last_header = other_header;
+        end
       end
       default: ;
     endcase
@@ -1676,6 +1745,12 @@ class enf_model_world;
       credit_update(in);
       stage = 1;
     end
+    if (last_error_open) begin
+      last_error_open = 1'b0;
+      request.kind = FORK_LAST_ERROR;
+      request.latch_edge = cycle;
+      return 1'b0;
+    end
     if (node_fork(cycle, request)) return 1'b0;
     nodes(cycle);
     egress(cycle);
@@ -1702,7 +1777,7 @@ class enf_ref_model;
   enf_axis_expect_t axis_offer_words[longint];
   bit axis_returns[longint];
   bit tap_closes[longint];
-  bit tap_resets[longint];
+  enf_tap_abort_t tap_aborts[$];
 
   // TAP bridge words pushed and not yet taken, and the port decisions the design broke
   enf_tap_window_t tap_windows[$];
@@ -1724,6 +1799,14 @@ class enf_ref_model;
   longint unsigned refused_words;
   longint unsigned discard_held_cycles;
   longint unsigned frame_order_decisions;
+  longint unsigned tap_resets_seen;
+  longint unsigned tap_resets_at_edge;
+  longint unsigned tap_aborts_owned;
+  longint unsigned tap_aborts_closed;
+  longint unsigned tap_words_cut;
+  longint unsigned tap_abort_grants;
+  int tap_abort_ids;
+  int tap_abort_counted[4];
   longint setting_edge;
   bit setting_lock_valid;
   logic [1:0] setting_lock_owner;
@@ -1765,6 +1848,14 @@ class enf_ref_model;
     refused_words = 0;
     discard_held_cycles = 0;
     frame_order_decisions = 0;
+    tap_resets_seen = 0;
+    tap_resets_at_edge = 0;
+    tap_aborts_owned = 0;
+    tap_aborts_closed = 0;
+    tap_words_cut = 0;
+    tap_abort_grants = 0;
+    tap_abort_ids = 0;
+    tap_abort_counted = '{default: 0};
     setting_edge = -1;
     tap_first_edge = -1;
   endfunction
@@ -1815,7 +1906,7 @@ class enf_ref_model;
     axis_offer_words.delete();
     axis_returns.delete();
     tap_closes.delete();
-    tap_resets.delete();
+    tap_aborts.delete();
     tap_windows.delete();
     tap_free = 1'b1;
     tap_mid = 1'b0;
@@ -1834,7 +1925,7 @@ class enf_ref_model;
     in.other_source = SRC_TEST_PORT;
     in.axis_offered = 1'b0;
     in.tap_close = 1'b0;
-    in.tap_reset = 1'b0;
+    in.tap_stale = 1'b0;
     in.axis_data = '0;
     in.axis_last = 1'b0;
     in.tap_may = 1'b0;
@@ -1886,6 +1977,7 @@ class enf_ref_model;
     enf_tap_window_t window;
     window.latest = reference_edge + offset / period + 4;
     window.earliest = (offset % period == 0) ? window.latest - 1 : window.latest;
+    window.cut_by = Never;
     return window;
   endfunction
 
@@ -1907,12 +1999,13 @@ class enf_ref_model;
     tap_free = 1'b0;
   endfunction
 
-  // After a TCK reset a word or two can still reach the ingress, so the TAP bridge is taken
-  // as it comes until the next push.
+  // The words still in the FIFO at a TCK reset are lost with it once the last abort cycle of
+  // the reset has passed.
   function void tap_forget();
-    tap_windows.delete();
-    tap_free = 1'b1;
-    tap_mid = 1'b0;
+    if (tap_aborts.size() == 0) return;
+    foreach (tap_windows[i]) begin
+      if (tap_windows[i].cut_by == Never) tap_windows[i].cut_by = tap_aborts[$].latest;
+    end
   endfunction
 
   // first transfer edge that a CONTROL or RELEASE_TIME write completing at an edge governs
@@ -1966,6 +2059,8 @@ class enf_ref_model;
     in.axis_header = in.axis_offered && !axis_mid;
     in.credit_returned = axis_returns.exists(cycle - 1);
     in.tap_free = tap_free;
+    in.tap_stale = !tap_free && tap_windows.size() != 0 && tap_aborts.size() != 0 &&
+        tap_aborts[0].assigned && tap_windows[0].cut_by == tap_aborts[0].latest;
     if (tap_free) begin
       in.tap_may = 1'b1;
     end else if (tap_windows.size() != 0) begin
@@ -2027,7 +2122,47 @@ class enf_ref_model;
       if (!in.tap_free && cycle == tap_first_edge) tap_words_exact++;
     end
     if (in.other_valid && in.other_source == SRC_AXIS) axis_mid = !in.other_last;
-    if (in.tap_close) tap_mid = 1'b0;
+
+    // the words of the FIFO are gone once every world has passed the abort
+    if (tap_aborts.size() != 0 && tap_aborts[0].assigned && cycle >= tap_aborts[0].latest) begin
+      while (tap_windows.size() != 0 && tap_windows[0].cut_by <= cycle) void'(tap_windows.pop_front());
+      tap_mid = 1'b0;
+      void'(tap_aborts.pop_front());
+    end
+  endfunction
+
+  // Each world takes the abort cycle of a TCK reset one cycle ahead, because edge e+1 already
+  // frees the TAP bridge from offering its word. A flag that rose at a clk edge gives two
+  // worlds, one for each edge that can sample it first.
+  function void tap_abort_worlds(input longint cycle);
+    enf_model_world forked[$];
+    if (tap_aborts.size() == 0 || tap_aborts[0].assigned || cycle < tap_aborts[0].earliest - 1) return;
+    if (cycle > tap_aborts[0].earliest - 1) begin
+      port_mismatches++;
+      $display("MODEL ERROR TCK reset with abort cycle %0d reported after cycle %0d was processed",
+               tap_aborts[0].earliest, cycle - 1);
+    end
+    tap_aborts[0].assigned = 1'b1;
+    tap_abort_ids++;
+    foreach (worlds[i]) begin
+      worlds[i].tap_abort = tap_aborts[0].earliest;
+      worlds[i].tap_abort_id = tap_abort_ids;
+      if (tap_aborts[0].latest != tap_aborts[0].earliest) begin
+        enf_model_world other = worlds[i].clone();
+        other.tap_abort = tap_aborts[0].latest;
+        other.choices = {other.choices, $sformatf(" TAP_ABORT@%0d", other.tap_abort)};
+        worlds[i].choices = {worlds[i].choices, $sformatf(" TAP_ABORT@%0d", worlds[i].tap_abort)};
+        forked.push_back(other);
+      end
+    end
+    foreach (forked[i]) worlds.push_back(forked[i]);
+  endfunction
+
+  // each abort counts once, whichever of its worlds shows the case
+  function longint unsigned abort_counts(input int kind, input bit seen);
+    if (!seen || tap_abort_counted[kind] == worlds[0].tap_abort_id) return 0;
+    tap_abort_counted[kind] = worlds[0].tap_abort_id;
+    return 1;
   endfunction
 
   // worlds that broke no port rule are kept; when none is left the first break is reported
@@ -2057,15 +2192,20 @@ class enf_ref_model;
     if (input_end() <= cycle) input_cycle(cycle, 1'b0, '0);
   endfunction
 
-  // A TCK reset that came offset time units after clk edge reference_edge. Its abort pulse
-  // reaches the ingress after a synchronizer delay that the specification does not give, so the
-  // model ends a discard of TAP bridge words at the latest edge that a two-flop synchronizer
-  // allows. A word of another port offered before that edge is still judged against the TAP
-  // bridge as owner.
+  // A TCK reset whose Test-Logic-Reset flag rose offset time units after clk edge
+  // reference_edge. Edge e is the first edge after the rise, or either the edge of the rise or
+  // the next when the flag rose at an edge, and the abort acts in cycle e+2.
   function void tap_reset_seen(input longint reference_edge, input longint offset,
                                input longint period);
+    enf_tap_abort_t abort;
     if (in_reset) return;
-    tap_resets[reference_edge + offset / period + 5] = 1'b1;
+    abort.latest = reference_edge + offset / period + 3;
+    abort.earliest = (offset % period == 0) ? abort.latest - 1 : abort.latest;
+    abort.assigned = 1'b0;
+    tap_aborts.push_back(abort);
+    tap_resets_seen++;
+    if (abort.earliest != abort.latest) tap_resets_at_edge++;
+    tap_forget();
   endfunction
 
   // results_lost cleared through node register INFO
@@ -2142,7 +2282,7 @@ class enf_ref_model;
     in.tp_data = data;
     in.axis_offered = axis_offers.exists(cycle);
     in.tap_close = tap_closes.exists(cycle);
-    in.tap_reset = tap_resets.exists(cycle);
+    tap_abort_worlds(cycle);
     port_inputs(cycle, in);
     count_setting_decision(cycle, in);
 
@@ -2175,6 +2315,10 @@ class enf_ref_model;
       refused_words += longint'(worlds[0].refused_word);
       discard_held_cycles += longint'(worlds[0].discard_held);
       frame_order_decisions += longint'(worlds[0].frame_order);
+      tap_aborts_owned += abort_counts(0, worlds[0].abort_acted);
+      tap_aborts_closed += abort_counts(1, worlds[0].abort_closed);
+      tap_words_cut += abort_counts(2, worlds[0].abort_cut);
+      tap_abort_grants += abort_counts(3, worlds[0].abort_grant);
     end
     port_verdict(cycle);
     port_transfers(cycle, in);

@@ -1,19 +1,3 @@
-typedef enum logic [3:0] {
-  TAP_IR_PACKET    = 4'h2,
-  TAP_IR_TAPSTATUS = 4'h3,
-  TAP_IR_BYPASS    = 4'hF
-} enf_tap_ir_e;
-
-typedef struct packed {
-  logic [22:0] reserved;
-  logic [3:0]  level;
-  logic        owner;
-  logic        dropped;
-  logic        empty;
-  logic        full;
-  logic        core_reset;
-} enf_tap_status_t;
-
 // The host bit-bangs tck: tms and tdi change while tck is low, and tdo is read just before the
 // rising edge, half a period after the TAP moved it on the falling edge.
 class enf_tap_driver;
@@ -34,8 +18,11 @@ class enf_tap_driver;
   bit                note_update;
   longint unsigned   update_times     [$];
 
-  // times of the tck edges that entered Test-Logic-Reset through tms
+  // times at which the TAP entered Test-Logic-Reset from another state, by tms or trst_n, and
+  // the TAP state that the host has driven, which trst_n holds there for two more edges
   longint unsigned   reset_times      [$];
+  enf_tap_state_e    state;
+  int unsigned       held_edges;
 
   function new(input virtual enf_tap_if vif);
     this.vif = vif;
@@ -43,6 +30,10 @@ class enf_tap_driver;
     lock = new(1);
     instruction = TAP_IR_BYPASS;
     trace = $test$plusargs("trace_tap");
+
+    // the testbench clocks the TAP three times with trst_n low at power-up
+    state = TAP_STATE_TEST_LOGIC_RESET;
+    held_edges = 5;
     vif.tck = 1'b0;
     vif.tms = 1'b1;
     vif.tdi = 1'b0;
@@ -59,9 +50,28 @@ class enf_tap_driver;
     #(half_period);
     tdo = vif.tdo;
     vif.tck = 1'b1;
+    follow(tms);
     #(half_period);
     vif.tck = 1'b0;
   endtask
+
+  // state after a rising edge of tck, with the time of an edge that enters Test-Logic-Reset
+  function void follow(input bit tms);
+    enf_tap_state_e next;
+    if (held_edges != 0) begin
+      held_edges--;
+      return;
+    end
+    next = enf_tap_monitor::next_state(state, tms);
+    if (next == TAP_STATE_TEST_LOGIC_RESET && state != TAP_STATE_TEST_LOGIC_RESET) begin
+      reset_times.push_back($time);
+    end
+    state = next;
+  endfunction
+
+  function bit in_logic_reset();
+    return state == TAP_STATE_TEST_LOGIC_RESET;
+  endfunction
 
   task idle(input int unsigned count);
     bit tdo;
@@ -75,7 +85,6 @@ class enf_tap_driver;
     bit tdo;
     lock.get();
     repeat (5) tick(1'b1, 1'b0, tdo);
-    reset_times.push_back($time - half_period);
     tick(1'b0, 1'b0, tdo);
     instruction = TAP_IR_BYPASS;
     lock.put();
@@ -84,6 +93,8 @@ class enf_tap_driver;
   // after trst_n the TAP sits in Test-Logic-Reset
   function void forget_state();
     instruction = TAP_IR_BYPASS;
+    state = TAP_STATE_TEST_LOGIC_RESET;
+    held_edges = 2;
   endfunction
 
   // tdo_en is read with tdo, before each rising edge of the shift
@@ -98,6 +109,7 @@ class enf_tap_driver;
       tdo = vif.tdo;
       if (vif.tdo_en !== 1'b1) disabled++;
       vif.tck = 1'b1;
+      follow(i == length - 1);
       #(half_period);
       vif.tck = 1'b0;
       data_out[i] = tdo;

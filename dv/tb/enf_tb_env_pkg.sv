@@ -5,10 +5,26 @@ package enf_tb_env_pkg;
   import enf_dv_pkg::*;
   import enf_tb_pkg::*;
 
+  typedef enum logic [3:0] {
+    TAP_IR_PACKET    = 4'h2,
+    TAP_IR_TAPSTATUS = 4'h3,
+    TAP_IR_BYPASS    = 4'hF
+  } enf_tap_ir_e;
+
+  typedef struct packed {
+    logic [22:0] reserved;
+    logic [3:0]  level;
+    logic        owner;
+    logic        dropped;
+    logic        empty;
+    logic        full;
+    logic        core_reset;
+  } enf_tap_status_t;
+
   `include "enf_tb_action.svh"
   `include "enf_apb_driver.svh"
-  `include "enf_tap_driver.svh"
   `include "enf_tap_monitor.svh"
+  `include "enf_tap_driver.svh"
   `include "enf_axis_driver.svh"
   `include "enf_tp_driver.svh"
   `include "enf_tp_monitor.svh"

@@ -155,7 +155,8 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
     end
     "top_tap_route", "top_tap_drop", "top_tap_trst", "top_axis_route", "top_axis_backpressure",
         "top_ports_ownership", "top_ports_reset", "top_noaxis_ports", "top_ports_handover",
-        "top_ports_lock", "top_ports_trst", "top_ports_core_reset_tap", "top_ports_power": begin
+        "top_ports_lock", "top_ports_trst", "top_ports_core_reset_tap", "top_ports_power",
+        "top_tap_abort": begin
       enf_ports_case_e kind;
       enf_test_ports ports_test;
       case (name)
@@ -171,6 +172,7 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
         "top_ports_trst": kind = PORTS_TRST;
         "top_ports_core_reset_tap": kind = PORTS_CORE_RESET_TAP;
         "top_ports_power": kind = PORTS_POWER;
+        "top_tap_abort": kind = PORTS_TAP_ABORT;
         default: kind = PORTS_TAP_ROUTE;
       endcase
       ports_test = new(env, name, kind);

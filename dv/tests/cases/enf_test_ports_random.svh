@@ -12,6 +12,8 @@ class enf_test_ports_random extends enf_test_ports;
   bit          stall_wanted;
   bit          discard_gap_wanted;
   int unsigned gapped_discards;
+  int unsigned trst_resets;
+  int unsigned tms_resets;
 
   function new(input enf_env env, input string name = "top_ports_random");
     super.new(env, name, PORTS_OWNERSHIP);
@@ -51,21 +53,52 @@ class enf_test_ports_random extends enf_test_ports;
     end
   endtask
 
-  // the host keeps two words of room in the FIFO, so that no push can find it full
+  // The host keeps two words of room in the FIFO, so that no push can find it full. Every call
+  // cuts at least one packet with a TCK reset, after one of its words or after the last, while
+  // the TAP bridge owns the ring or waits for it.
   task tap_traffic(input int unsigned count);
+    bit cut_done = 1'b0;
     tap_busy = 1'b1;
-    repeat (count) begin
+    for (int unsigned packet = 0; packet < count; packet++) begin
       enf_words_t words = packet_words(short_packet());
+      bit cut = random_range(0, 2) == 0 || !cut_done && packet == count - 1;
+      int unsigned cut_after = random_range(1, words.size());
       repeat (random_range(0, 300)) @(negedge env.vif.clk);
       foreach (words[i]) begin
         bit room;
         while (env.tap.sent_data.size() >= 6) @(negedge env.vif.clk);
         env.tap.push_word(words[i], i == words.size() - 1, room);
         check(room, $sformatf("tap: word %h found the FIFO full", words[i]));
+        if (cut && i + 1 == cut_after) break;
+      end
+      if (cut) begin
+        tap_cut();
+        cut_done = 1'b1;
       end
       tap_packets++;
     end
     tap_busy = 1'b0;
+  endtask
+
+  // A TCK reset soon after the last push or after the words have reached the ring, so that it
+  // meets the words in the FIFO, the packet on the ring or the release time. trst_n falls at a
+  // random phase of clk, at times exactly at a rising edge.
+  task tap_cut();
+    if (random_range(0, 1) == 0) begin
+      while (env.tap.sent_data.size() != 0) @(negedge env.vif.clk);
+    end
+    repeat (random_range(0, 12)) @(negedge env.vif.clk);
+    if (random_range(0, 1) == 0) begin
+      longint unsigned fall;
+      @(posedge env.vif.clk);
+      fall = $time + (random_range(0, 3) == 0 ? 0 : random_range(1, int'(env.clock_period) - 1));
+      trst_pulse(random_range(1, 6), fall);
+      trst_resets++;
+    end else begin
+      tms_reset();
+      tms_resets++;
+    end
+    tap_reset_done();
   endtask
 
   task axis_traffic(input int unsigned count, input bit starved);
@@ -266,6 +299,10 @@ class enf_test_ports_random extends enf_test_ports;
     $display("PORTS_RANDOM rounds=%0d locked=%0d test_port=%0d tap=%0d axis=%0d tap_words_timed=%0d both_headers=%0d both_headers_granted=%0d",
              rounds, locked_rounds, tp_packets, tap_packets, axis_packets,
              env.model.tap_words_timed, both, both_free);
+    $display("PORTS_TAP_RESETS trst=%0d tms=%0d seen=%0d at_edge=%0d owned=%0d closed=%0d words_cut=%0d grants=%0d",
+             trst_resets, tms_resets, env.model.tap_resets_seen, env.model.tap_resets_at_edge,
+             env.model.tap_aborts_owned, env.model.tap_aborts_closed, env.model.tap_words_cut,
+             env.model.tap_abort_grants);
     $display("PORTS_TIMING setting_decisions=%0d tap_words_exact=%0d stalled_packets=%0d made_trailer_credits=%0d starved_packets=%0d deferred_trailers=%0d credit_edge_decisions=%0d refused_words=%0d gapped_discards=%0d discard_held_cycles=%0d frame_order_decisions=%0d",
              env.model.setting_decisions, env.model.tap_words_exact, stalled_packets,
              env.model.made_trailer_credits, starved_packets, env.model.deferred_trailers,
@@ -288,6 +325,9 @@ class enf_test_ports_random extends enf_test_ports;
           "no idle run inside a discarded packet reached the release time");
     check(env.model.frame_order_decisions != 0,
           "no controller frame word met a dropped test-port word that changes it");
+    check(env.model.tap_aborts_closed != 0, "no TCK reset closed a TAP packet on the ring");
+    check(env.model.tap_abort_grants != 0,
+          "no port was granted in the first cycle after the abort of a TCK reset");
     final_state("after the rounds");
   endtask
 

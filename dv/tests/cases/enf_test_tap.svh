@@ -11,7 +11,8 @@ typedef enum int {
   PORTS_LOCK,
   PORTS_TRST,
   PORTS_CORE_RESET_TAP,
-  PORTS_POWER
+  PORTS_POWER,
+  PORTS_TAP_ABORT
 } enf_ports_case_e;
 
 // packets from the TAP bridge and the AXI4-Stream port, routed back by source
@@ -182,7 +183,7 @@ class enf_test_ports extends enf_test_ctrl;
     env.tap.reset();
     for (int unsigned i = 0; i < 10; i++) env.tap.push_word(words[i], 1'b0, room);
     wait_tap_drained();
-    env.tap_reset(4);
+    trst_pulse(4);
     env.driver.push_idle(env.node_count + 20);
     env.driver.wait_idle();
     env.tap_reset_pending = 1'b0;
@@ -196,6 +197,220 @@ class enf_test_ports extends enf_test_ctrl;
     single.push_back(reply);
     expect_replies(single, SRC_TAP, start);
     tap_idle_checks("after trst_n");
+  endtask
+
+  function longint unsigned edge_time(input longint unsigned edge_number);
+    return env.edge_reference_time + (edge_number - env.edge_reference) * env.clock_period;
+  endfunction
+
+  // CONTROL write, set up at a given edge when one is given
+  task control_write(input enf_word_t data, output enf_apb_result result,
+                     input longint unsigned setup_edge = 0);
+    env.apb.transfer(1'b1, 16'h004, data, result, setup_edge, setup_edge != 0);
+    check(result.completed && !result.slverr, $sformatf("apb: CONTROL write %h", data));
+    regs.block_write(16'h004, data);
+    env.model.lock_at(longint'(result.complete_edge), data[0], data[2:1]);
+  endtask
+
+  // trst_n falls at the given time, or at once, and no tck edge comes while it is low. The
+  // Test-Logic-Reset flag rises with it unless the TAP is there already.
+  task trst_pulse(input int unsigned low_cycles, input longint unsigned fall_time = 0);
+    env.tap.lock.get();
+    if (fall_time > $time) #(fall_time - $time);
+    check(fall_time == 0 || $time == fall_time, $sformatf(
+          "trst_n falls at %0d ps, planned for %0d ps", $time, fall_time));
+    env.tap_reset_pending = 1'b1;
+    env.vif.trst_n = 1'b0;
+    if (!env.tap.in_logic_reset()) env.tap.reset_times.push_back($time);
+    env.tap.forget_state();
+    repeat (low_cycles) @(negedge env.vif.clk);
+    env.vif.trst_n = 1'b1;
+    env.tap.lock.put();
+  endtask
+
+  // Test-Logic-Reset through tms, entered at the given time or at once. From Run-Test/Idle the
+  // third rising edge of tck enters it.
+  task tms_reset(input longint unsigned entry_time = 0);
+    if (entry_time != 0) begin
+      longint unsigned start = entry_time - 5 * longint'(env.tap.half_period);
+      check(env.tap.state == TAP_STATE_RUN_TEST_IDLE && start >= $time, $sformatf(
+            "tms reset planned for %0d ps from %s at %0d ps", entry_time, env.tap.state.name(),
+            $time));
+      if (start > $time) #(start - $time);
+    end
+    env.tap_reset_pending = 1'b1;
+    env.tap.reset();
+  endtask
+
+  // The words that a TCK reset left in the FIFO never reach the ring. The host forgets them once
+  // the abort and every word before it have passed node 0, and a TAP held by trst_n is brought
+  // to Run-Test/Idle.
+  task tap_reset_done();
+    repeat (12) @(negedge env.vif.clk);
+    env.tap.sent_data.delete();
+    env.tap.sent_last.delete();
+    env.tap_reset_pending = 1'b0;
+    if (env.tap.in_logic_reset()) env.tap.reset();
+  endtask
+
+  // A TCK reset at six phases of clk, by trst_n and by tms, with the TAP bridge granted six
+  // words from a FIFO that a lock held. Edge e, the first clk edge after the rise of the
+  // Test-Logic-Reset flag, is placed from two edges before the grant to three after it, and
+  // AXI4-Stream or the test port waits for the ring.
+  task tap_abort_phases();
+    longint unsigned period = env.clock_period;
+    longint unsigned phases[6] = '{1, period / 4, period / 2, 3 * period / 4, period - 1, period};
+    int unsigned index = 0;
+    env.tap.set_period(20ns);
+    env.tap.reset();
+    write_reg(16'h008, 32'd4);
+    env.axis_in.gap_percent = 0;
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      foreach (phases[p]) begin
+        for (int unsigned by_trst = 0; by_trst < 2; by_trst++) begin
+          bit test_port = pass == 1 && phases[p] != period;
+          tap_abort_case(phases[p], by_trst != 0, test_port ? int'(index % 4) : int'(index % 6) - 2,
+                         test_port);
+          index++;
+        end
+      end
+    end
+    env.axis_in.gap_percent = 20;
+    write_reg(16'h008, 32'h10);
+    $display("TAP_ABORT resets=%0d at_edge=%0d owned=%0d closed=%0d words_cut=%0d grants=%0d",
+             env.model.tap_resets_seen, env.model.tap_resets_at_edge, env.model.tap_aborts_owned,
+             env.model.tap_aborts_closed, env.model.tap_words_cut, env.model.tap_abort_grants);
+    check(env.model.tap_resets_at_edge != 0, "no Test-Logic-Reset flag rose at a clk edge");
+    check(env.model.tap_aborts_closed != 0, "no abort closed a TAP packet");
+    check(env.model.tap_words_cut != 0, "no TAP word was due at edge e+2 of an abort");
+    check(env.model.tap_abort_grants != 0, "no port was granted in cycle e+2 of an abort");
+    tap_idle_checks("after the aborts");
+  endtask
+
+  task tap_abort_case(input longint unsigned phase, input bit by_trst, input int delay,
+                      input bit test_port);
+    enf_words_t words = packet_words(env.stream_packet(DEST_UNICAST, 1, 1'b0, 12));
+    enf_packet reply = env.status_packet(DEST_CONTROLLER, 0, 0, 1'b0);
+    enf_words_t none;
+    enf_word_t dropped = env.make_packet(OP_CAPTURE, DEST_GROUP, 15, 1'b0, none).header();
+    enf_apb_result result;
+    enf_out_packet out;
+    enf_axis_packet axis_reply;
+    longint unsigned start = cycle_count;
+    longint unsigned setup;
+    longint unsigned granted;
+    longint unsigned nominal;
+    longint unsigned fall;
+    longint e_low;
+    longint e_high;
+    longint tap_edges[$];
+    longint trailer_edge = -1;
+    longint axis_edge = -1;
+    int unsigned from = env.axis_in.transfers.size();
+    bit watching = 1'b1;
+    bit room;
+    string when;
+    env.begin_case($sformatf("TCK reset %0d ps after a clk edge, edge e at grant %s %0d, %s waiting",
+                             phase, delay < 0 ? "-" : "+", delay < 0 ? -delay : delay,
+                             test_port ? "test port" : "AXI4-Stream"));
+
+    // six words wait under a lock to no port
+    control_write(32'h1, result);
+    for (int unsigned i = 0; i < 6; i++) begin
+      env.tap.push_word(words[i], 1'b0, room);
+      check(room, $sformatf("%s: word %0d found the FIFO full", when, i));
+    end
+    if (!test_port) env.axis_in.push(packet_words(reply));
+    env.driver.wait_idle();
+
+    // the grant edge and edge e, planned far enough ahead for a reset through tms
+    setup = cycle_count + 40;
+    granted = setup + 2;
+    nominal = longint'(granted) + delay;
+    fall = edge_time(nominal - 1) + phase;
+    e_low = longint'(nominal);
+    e_high = longint'(nominal) + (phase == env.clock_period ? 1 : 0);
+    when = $sformatf("%s at %0d ps after edge %0d, grant at edge %0d", by_trst ? "trst_n" : "tms",
+                     phase, nominal - 1, granted);
+
+    // TAP bridge words by the edge at which they transferred into the ingress
+    fork
+      while (watching) begin
+        @(negedge env.vif.clk);
+        #1;
+        foreach (head_tap_words[i]) begin
+          longint edge_number = longint'(head_tap_edges[i]) - 3;
+          if (head_tap_words[i].kind == KIND_TRAILER) trailer_edge = edge_number;
+          else tap_edges.push_back(edge_number);
+        end
+      end
+    join_none
+
+    // The lock is cleared so that the TAP bridge's first word transfers at the grant edge. The
+    // test port drops one word sampled at edge e+2 and sends a packet from edge e+3.
+    fork
+      control_write(32'h0, result, setup);
+      if (by_trst) trst_pulse(3, fall);
+      else tms_reset(fall);
+      if (test_port) begin
+        while (cycle_count < nominal + 1) begin
+          @(posedge env.vif.clk);
+          #1;
+        end
+        void'(env.driver.push_word(dropped));
+        void'(env.send(reply));
+      end
+    join
+    check(result.complete_edge == setup + 1, $sformatf(
+          "%s: CONTROL write set up at edge %0d completed at %0d", when, setup, result.complete_edge));
+    tap_reset_done();
+    env.settle();
+    repeat (40) @(negedge env.vif.clk);
+    watching = 1'b0;
+
+    // every TAP word from the grant edge up to edge e, perhaps one at e+1, and none later
+    foreach (tap_edges[i]) begin
+      check(tap_edges[i] == longint'(granted) + i && tap_edges[i] <= e_high + 1, $sformatf(
+            "%s: TAP word %0d transferred at edge %0d, e is %0d to %0d", when, i, tap_edges[i],
+            e_low, e_high));
+    end
+    if (e_low >= longint'(granted)) begin
+      check(tap_edges.size() >= e_low - longint'(granted) + 1, $sformatf(
+            "%s: %0d TAP words transferred before edge e %0d", when, tap_edges.size(), e_low));
+    end
+
+    // the abort closes the packet at edge e+2, and the waiting port is granted in cycle e+2
+    if (tap_edges.size() != 0) begin
+      check(trailer_edge >= e_low + 2 && trailer_edge <= e_high + 2 &&
+            trailer_edge > tap_edges[$], $sformatf(
+            "%s: abort trailer at edge %0d, e is %0d to %0d", when, trailer_edge, e_low, e_high));
+    end else begin
+      check(trailer_edge < 0, $sformatf("%s: trailer at edge %0d with no TAP word", when,
+                                        trailer_edge));
+    end
+    if (!test_port) begin
+      if (env.axis_in.transfers.size() > from) axis_edge = longint'(env.axis_in.transfers[from].edge_number);
+      if (tap_edges.size() != 0) begin
+        check(axis_edge == trailer_edge + 1 || axis_edge == trailer_edge + 2, $sformatf(
+              "%s: first AXI4-Stream transfer at edge %0d after the abort trailer at %0d", when,
+              axis_edge, trailer_edge));
+      end else begin
+        check(axis_edge == longint'(granted) || axis_edge == longint'(granted) + 1, $sformatf(
+              "%s: first AXI4-Stream transfer at edge %0d with the lock cleared for edge %0d",
+              when, axis_edge, granted));
+      end
+      axis_reply = env.axis_out.find_header(reply.header(), start);
+      check(axis_reply != null && axis_reply.crc_good, $sformatf("%s: no good AXI4-Stream reply",
+                                                                  when));
+    end else begin
+      check(hop_find(0, dropped, start) < 0, $sformatf(
+            "%s: the test-port word sampled at edge e+2 entered the ring", when));
+      check(hop_find(0, reply.header(), start) == e_low + 6, $sformatf(
+            "%s: test-port header sampled at edge %0d reached node 0 at %0d", when, e_low + 3,
+            hop_find(0, reply.header(), start)));
+      out = env.monitor.find_header(reply.header(), start);
+      check(out != null && out.crc_good, $sformatf("%s: no good test-port reply", when));
+    end
   endtask
 
   task axis_route();
@@ -700,7 +915,7 @@ class enf_test_ports extends enf_test_ctrl;
     env.axis_in.push(packet_words(stream));
     axis_transfers_reach(from + 30, "AXI4-Stream packet before trst_n");
     fork
-      env.tap_reset(40);
+      trst_pulse(40);
       begin
         repeat (10) @(negedge env.vif.clk);
         block_expect(16'h010, expected, care);
@@ -728,7 +943,7 @@ class enf_test_ports extends enf_test_ctrl;
     tap_status(status);
     check(!status.empty && !status.owner && status.level == 5, $sformatf(
           "TAPSTATUS %h with five words waiting", status));
-    env.tap_reset(4);
+    trst_pulse(4);
     env.tap.sent_data.delete();
     env.tap.sent_last.delete();
     env.driver.wait_idle();
@@ -741,7 +956,7 @@ class enf_test_ports extends enf_test_ctrl;
     // leaves a TAP that acts earlier outside Run-Test/Idle, the second one that acts later.
     env.begin_case("TAP access in the first TCK edges after trst_n");
     start = cycle_count;
-    env.tap_reset(4);
+    trst_pulse(4);
     env.tap.tick(1'b0, 1'b0, tdo);
     env.tap.tick(1'b0, 1'b0, tdo);
     env.tap.tick(1'b1, 1'b0, tdo);
@@ -749,7 +964,7 @@ class enf_test_ports extends enf_test_ctrl;
     env.tap.ir_scan(TAP_IR_TAPSTATUS, captured);
     check(captured == 4'b0001, $sformatf("IR captured %b after tms 0, 0, 1, 0 from trst_n",
                                          captured));
-    env.tap_reset(4);
+    trst_pulse(4);
     env.tap.tick(1'b1, 1'b0, tdo);
     env.tap.tick(1'b1, 1'b0, tdo);
     env.tap.tick(1'b0, 1'b0, tdo);
@@ -905,6 +1120,7 @@ class enf_test_ports extends enf_test_ctrl;
       PORTS_TRST: trst_cases();
       PORTS_CORE_RESET_TAP: core_reset_tap();
       PORTS_POWER: power_ports();
+      PORTS_TAP_ABORT: tap_abort_phases();
       default: noaxis();
     endcase
     whole_state("end");

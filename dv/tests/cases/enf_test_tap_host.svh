@@ -54,7 +54,7 @@ virtual class enf_test_tap_host extends enf_test_ports;
 
   // trst_n pulse, after which the TAP holds Test-Logic-Reset for two edges
   task host_trst(input int unsigned low_cycles);
-    env.tap_reset(low_cycles);
+    trst_pulse(low_cycles);
     host_state = HOST_TEST_LOGIC_RESET;
     host_held_edges = 2;
   endtask
@@ -77,6 +77,7 @@ virtual class enf_test_tap_host extends enf_test_ports;
       check(1'b0, $sformatf("tap: tdo_en %b in %s", vif.tdo_en, host_state.name()));
     end
     vif.tck = 1'b1;
+    env.tap.follow(tms);
     if (host_held_edges != 0) begin
       host_held_edges--;
     end else begin

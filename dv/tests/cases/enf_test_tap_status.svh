@@ -26,19 +26,6 @@ class enf_test_tap_status extends enf_test_ports;
     end
   endfunction
 
-  function longint unsigned edge_time(input longint unsigned edge_number);
-    return env.edge_reference_time + (edge_number - env.edge_reference) * env.clock_period;
-  endfunction
-
-  // CONTROL write, set up at a given edge when one is given
-  task control_write(input enf_word_t data, output enf_apb_result result,
-                     input longint unsigned setup_edge = 0);
-    env.apb.transfer(1'b1, 16'h004, data, result, setup_edge, setup_edge != 0);
-    check(result.completed && !result.slverr, $sformatf("apb: CONTROL write %h", data));
-    regs.block_write(16'h004, data);
-    env.model.lock_at(longint'(result.complete_edge), data[0], data[2:1]);
-  endtask
-
   // an owner of -1 is not compared, because the ownership bit lags by a few TCK periods
   task expect_status(input string when, input int unsigned level, input bit dropped,
                      input int owner = 0);
