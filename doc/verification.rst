@@ -54,14 +54,28 @@ the word before it when that is later, whenever the ingress is ready for the
 TAP bridge. Only an Update-DR edge at the same time as a ``clk`` edge may be
 sampled by either of two edges, and the model then accepts both. The model also
 accepts either ``axis_in_tready`` in the grant cycle, which the specification
-leaves free. After a TCK reset the TAP bridge words are taken as they come
-until the next push, because one or two can still reach the ingress. A TCK
-reset also ends a discard of TAP bridge words and releases the ring. The
-specification does not give the delay of its abort pulse, so the model takes
-the fourth ``clk`` edge after the first one that follows the ``tck`` edge
-entering Test-Logic-Reset (or the fall of ``trst_n``), the latest that a
-two-flop synchronizer allows. A word of another port offered before that edge
-is still judged against the TAP bridge as owner.
+leaves free.
+
+A TCK reset is placed by the time at which the bridge's Test-Logic-Reset flag
+rises, which is the fall of ``trst_n`` or the ``tck`` edge that enters
+Test-Logic-Reset. The TAP driver finds that edge by following the state
+machine through the ``tms`` values it drives, and a reset that finds the TAP
+in Test-Logic-Reset already is not given to the model, because it gives no
+pulse. Edge e is the first ``clk`` edge after the rise, and the abort acts on
+the words sampled at edge e+2. There the model closes a TAP bridge packet with
+the trailer of error 9, ends a discard of TAP bridge words and ends the
+ownership of the TAP bridge, so another port can be granted from cycle e+2. A
+word pushed before the reset follows the ordinary rule up to edge e, may
+transfer at edge e+1 and fails the test at edge e+2 or later, and the model
+then forgets it. A flag that rises at the time of a ``clk`` edge splits the
+model into two candidates, with e at that edge and at the next, and the
+transfers, the trailer and the grants of the design keep one of them. A TAP
+packet that the testbench sees closed at node 0 in a cycle in which the model
+makes no trailer for it fails the test. The specification does not order the
+last error when a test-port word is dropped at the edge at which another error
+is counted (the abort trailer, for example), so the model keeps both orders
+until a controller frame shows one. A ``LAST_ERROR`` register read before
+that frame is compared with the first order.
 
 Every TAPSTATUS read in the top-level testbench is compared by the TAPSTATUS
 model (``enf_tap_model.svh``). A monitor of the TAP pins follows the IEEE
@@ -307,7 +321,17 @@ test writes and shorter than the stall limit, so the port must keep the ring
 through it. In the other rounds it has no gap. Every fourth round first spends
 all credits but one with the sink held off, so that the stall trailer of the
 next packet has to wait for a credit, and then offers more returning words than
-credits to a held sink. At the end of each round, with the ring free, a lock to
+credits to a held sink. The TAP host cuts packets with a TCK reset, through
+``trst_n`` at a random phase of ``clk`` (a quarter of them at a rising edge) or
+through ``tms``, a few cycles after a push or after the pushed words have
+reached the ring. The reset thus meets words in the FIFO, a TAP packet on the
+ring or the release time, while the other ports wait. In every round but the
+one that starves the credits, at least one reset comes once the header of a
+TAP packet is on the ring, and when the
+test port is idle it sends a packet sampled from edge e+3, the first edge at
+which it can be granted. No reset falls just before the trailer of a TAP
+packet, because the testbench takes the abort trailer then for the host's own. At the
+end of each round, with the ring free, a lock to
 AXI4-Stream refuses a short test-port packet, and a second one, of three words,
 is dropped under the first five words of a controller STATUS frame from
 AXI4-Stream. A round ends with a controller STATUS frame from the test port,
@@ -323,7 +347,23 @@ that spends a credit, one that waits for a credit, a test-port word that the
 lock refuses at a ring with no owner, an idle cycle inside a discarded packet
 at or past the release time, a controller frame word whose value a test-port
 word dropped at its edge would change, and a returning word whose ready
-decision falls in the cycle of a credit pulse with no credit held.
+decision falls in the cycle of a credit pulse with no credit held. It also
+fails when no abort closes a TAP packet, or when no port is granted in cycle
+e+2 of an abort.
+
+``top_tap_abort`` places a TCK reset at six phases of ``clk``, from 1 ps after
+a rising edge to exactly the next one, each by ``trst_n`` and by ``tms``. A
+lock to no port holds six TAP words in the FIFO, and the lock is cleared so
+that they transfer one an edge from a known grant edge, with edge e from two
+edges before the grant to three after it. AXI4-Stream or the test port waits
+for the ring. A waiting test port drops one word at edge e+2 and sends a
+controller STATUS packet from edge e+3. Besides the model, the test checks by
+its own arithmetic that the TAP words transfer at every edge from the grant to
+edge e, perhaps at e+1 and never later, that the abort trailer takes edge e+2,
+that the first AXI4-Stream transfer comes at edge e+3 or e+4 (or at the grant
+edge or the next when the TAP bridge never owned the ring) and that the
+test-port header sampled at edge e+3 reaches node 0 at edge e+6, while the
+word of edge e+2 never does.
 
 Targets
 =======
@@ -1671,7 +1711,10 @@ The findings of the design review keep their tests in the review tables.
        packet at once. ``tap_random`` does the same at the unit.
        ``top_reset_first_access`` starts an IR scan at the second ``tck``
        edge after ``trst_n``, which must be ignored with ``tdo_en`` low in
-       every period, and a TAP packet at the third.
+       every period, and a TAP packet at the third. ``top_tap_abort`` places
+       the reset at six phases of ``clk`` with TAP words due at edge e+2 and
+       AXI4-Stream or the test port waiting, and ``top_ports_random`` cuts a
+       TAP packet with a reset in every round.
      - in make test
    * - Ownership change with return packets of the old owner on the ring
      - ``top_source_routing`` (packets with and without the return flag

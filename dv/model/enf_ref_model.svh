@@ -603,7 +603,9 @@ class enf_model_world;
       end
     end
     if (!same_choices(other, cycle) || !other.same_choices(this, cycle)) return 1'b0;
-    if ((tap_abort >= cycle || other.tap_abort >= cycle) && tap_abort != other.tap_abort) return 1'b0;
+    if ((tap_abort >= cycle || other.tap_abort >= cycle) && tap_abort != other.tap_abort) begin
+      return 1'b0;
+    end
     if (in_packet != other.in_packet || discarding != other.discarding ||
         header != other.header || remaining != other.remaining ||
         payload_index != other.payload_index || crc != other.crc ||
@@ -2125,7 +2127,9 @@ class enf_ref_model;
 
     // the words of the FIFO are gone once every world has passed the abort
     if (tap_aborts.size() != 0 && tap_aborts[0].assigned && cycle >= tap_aborts[0].latest) begin
-      while (tap_windows.size() != 0 && tap_windows[0].cut_by <= cycle) void'(tap_windows.pop_front());
+      while (tap_windows.size() != 0 && tap_windows[0].cut_by <= cycle) begin
+        void'(tap_windows.pop_front());
+      end
       tap_mid = 1'b0;
       void'(tap_aborts.pop_front());
     end
@@ -2136,7 +2140,8 @@ class enf_ref_model;
   // worlds, one for each edge that can sample it first.
   function void tap_abort_worlds(input longint cycle);
     enf_model_world forked[$];
-    if (tap_aborts.size() == 0 || tap_aborts[0].assigned || cycle < tap_aborts[0].earliest - 1) return;
+    if (tap_aborts.size() == 0 || tap_aborts[0].assigned) return;
+    if (cycle < tap_aborts[0].earliest - 1) return;
     if (cycle > tap_aborts[0].earliest - 1) begin
       port_mismatches++;
       $display("MODEL ERROR TCK reset with abort cycle %0d reported after cycle %0d was processed",

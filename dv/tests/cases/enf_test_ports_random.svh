@@ -42,7 +42,11 @@ class enf_test_ports_random extends enf_test_ports;
     if (random_range(0, 1) == 0) begin
       return env.make_packet(OP_CAPTURE, DEST_GROUP, random_range(0, 15), 1'b1, payload);
     end
-    payload.push_back(32'h0);
+    return repair_packet();
+  endfunction
+
+  function enf_packet repair_packet();
+    enf_words_t payload = '{32'h0};
     return env.make_packet(OP_REPAIR, DEST_BROADCAST, 0, 1'b1, payload);
   endfunction
 
@@ -53,16 +57,23 @@ class enf_test_ports_random extends enf_test_ports;
     end
   endtask
 
-  // The host keeps two words of room in the FIFO, so that no push can find it full. Every call
-  // cuts at least one packet with a TCK reset, after one of its words or after the last, while
-  // the TAP bridge owns the ring or waits for it.
-  task tap_traffic(input int unsigned count);
-    bit cut_done = 1'b0;
+  // The host keeps two words of room in the FIFO, so that no push can find it full. Packets are
+  // cut at random with a TCK reset, after one of their words or after the last, while the TAP
+  // bridge owns the ring or waits for it, and the last packet of a call that cut none is cut on
+  // the ring after its header. The round that starves the egress credits sends its TAP packets
+  // whole, so that no abort moves the ring away from its AXI4-Stream bursts. A reset after the
+  // last push waits until the trailer has reached the ring, and a reset in mid-packet leaves at
+  // least two words unsent, because the testbench takes a trailer at node 0 that follows every
+  // word but the trailer for the host's own.
+  task tap_traffic(input int unsigned count, input bit cuts);
+    bit cut_done = !cuts;
     tap_busy = 1'b1;
     for (int unsigned packet = 0; packet < count; packet++) begin
-      enf_words_t words = packet_words(short_packet());
-      bit cut = random_range(0, 2) == 0 || !cut_done && packet == count - 1;
-      int unsigned cut_after = random_range(1, words.size());
+      bit forced = !cut_done && packet == count - 1;
+      bit cut = forced || cuts && random_range(0, 2) == 0;
+      enf_words_t words = packet_words(forced ? repair_packet() : short_packet());
+      int unsigned cut_after = words.size() < 3 || random_range(0, 3) == 0 ? words.size() :
+          random_range(1, words.size() - 2);
       repeat (random_range(0, 300)) @(negedge env.vif.clk);
       foreach (words[i]) begin
         bit room;
@@ -72,7 +83,7 @@ class enf_test_ports_random extends enf_test_ports;
         if (cut && i + 1 == cut_after) break;
       end
       if (cut) begin
-        tap_cut();
+        tap_cut(cut_after == words.size(), forced);
         cut_done = 1'b1;
       end
       tap_packets++;
@@ -80,24 +91,50 @@ class enf_test_ports_random extends enf_test_ports;
     tap_busy = 1'b0;
   endtask
 
-  // A TCK reset soon after the last push or after the words have reached the ring, so that it
-  // meets the words in the FIFO, the packet on the ring or the release time. trst_n falls at a
-  // random phase of clk, at times exactly at a rising edge.
-  task tap_cut();
-    if (random_range(0, 1) == 0) begin
+  // A TCK reset soon after a push or after the words have reached the ring, so that it meets
+  // the words in the FIFO, the packet on the ring or the release time. trst_n falls at a
+  // random phase of clk, at times exactly at a rising edge. When the flag rises between two clk
+  // edges and the test port is idle, a test-port packet is sampled from edge e+3, the first that
+  // the test port can take after an abort. A forced cut comes once the words are on the ring,
+  // between clk edges and with that packet.
+  task tap_cut(input bit after_last, input bit forced);
+    bit by_trst = random_range(0, 1) == 0;
+    longint unsigned period = env.clock_period;
+    longint unsigned at;
+    longint unsigned since;
+    longint unsigned edge_e;
+    if (after_last || forced || random_range(0, 1) == 0) begin
       while (env.tap.sent_data.size() != 0) @(negedge env.vif.clk);
     end
     repeat (random_range(0, 12)) @(negedge env.vif.clk);
-    if (random_range(0, 1) == 0) begin
-      longint unsigned fall;
-      @(posedge env.vif.clk);
-      fall = $time + (random_range(0, 3) == 0 ? 0 : random_range(1, int'(env.clock_period) - 1));
-      trst_pulse(random_range(1, 6), fall);
-      trst_resets++;
+    @(posedge env.vif.clk);
+    if (by_trst) begin
+      at = $time + (random_range(0, 3) == 0 && !forced ? 0 : random_range(1, int'(period) - 1));
     end else begin
-      tms_reset();
-      tms_resets++;
+      at = $time + 6 * longint'(env.tap.half_period) + random_range(1, int'(period) - 1);
     end
+    if (forced && (at - env.edge_reference_time) % period == 0) at++;
+    since = at - env.edge_reference_time;
+    edge_e = env.edge_reference + since / period + 1;
+    fork
+      if (by_trst) begin
+        trst_pulse(random_range(1, 6), at);
+        trst_resets++;
+      end else begin
+        tms_reset(at);
+        tms_resets++;
+      end
+      if (since % period != 0 && !env.driver.busy() && (forced || random_range(0, 1) == 0)) begin
+        while (cycle_count < edge_e + 2) begin
+          @(posedge env.vif.clk);
+          #1;
+        end
+        if (!env.driver.busy()) begin
+          void'(env.send(env.status_packet(DEST_CONTROLLER, 0, 0, 1'b0)));
+          tp_packets++;
+        end
+      end
+    join
     tap_reset_done();
   endtask
 
@@ -263,7 +300,7 @@ class enf_test_ports_random extends enf_test_ports;
     discard_gap_wanted = index % 4 == 0;
     fork
       test_port_traffic(random_range(1, 4));
-      tap_traffic(random_range(1, 2));
+      tap_traffic(random_range(1, 2), index % 4 != 1);
       axis_traffic(random_range(2, 6), index % 4 == 1);
       sink_traffic(3000);
       begin

@@ -310,9 +310,10 @@ class enf_test_ports extends enf_test_ctrl;
     bit watching = 1'b1;
     bit room;
     string when;
-    env.begin_case($sformatf("TCK reset %0d ps after a clk edge, edge e at grant %s %0d, %s waiting",
-                             phase, delay < 0 ? "-" : "+", delay < 0 ? -delay : delay,
-                             test_port ? "test port" : "AXI4-Stream"));
+    env.begin_case($sformatf(
+                   "TCK reset %0d ps after a clk edge, edge e at grant %s %0d, %s waiting", phase,
+                   delay < 0 ? "-" : "+", delay < 0 ? -delay : delay,
+                   test_port ? "test port" : "AXI4-Stream"));
 
     // six words wait under a lock to no port
     control_write(32'h1, result);
@@ -362,7 +363,8 @@ class enf_test_ports extends enf_test_ctrl;
       end
     join
     check(result.complete_edge == setup + 1, $sformatf(
-          "%s: CONTROL write set up at edge %0d completed at %0d", when, setup, result.complete_edge));
+          "%s: CONTROL write set up at edge %0d completed at %0d", when, setup,
+          result.complete_edge));
     tap_reset_done();
     env.settle();
     repeat (40) @(negedge env.vif.clk);
@@ -389,7 +391,9 @@ class enf_test_ports extends enf_test_ctrl;
                                         trailer_edge));
     end
     if (!test_port) begin
-      if (env.axis_in.transfers.size() > from) axis_edge = longint'(env.axis_in.transfers[from].edge_number);
+      if (env.axis_in.transfers.size() > from) begin
+        axis_edge = longint'(env.axis_in.transfers[from].edge_number);
+      end
       if (tap_edges.size() != 0) begin
         check(axis_edge == trailer_edge + 1 || axis_edge == trailer_edge + 2, $sformatf(
               "%s: first AXI4-Stream transfer at edge %0d after the abort trailer at %0d", when,
