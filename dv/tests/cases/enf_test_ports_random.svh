@@ -12,6 +12,8 @@ class enf_test_ports_random extends enf_test_ports;
   bit          stall_wanted;
   bit          discard_gap_wanted;
   int unsigned gapped_discards;
+  int unsigned trst_resets;
+  int unsigned tms_resets;
 
   function new(input enf_env env, input string name = "top_ports_random");
     super.new(env, name, PORTS_OWNERSHIP);
@@ -40,7 +42,11 @@ class enf_test_ports_random extends enf_test_ports;
     if (random_range(0, 1) == 0) begin
       return env.make_packet(OP_CAPTURE, DEST_GROUP, random_range(0, 15), 1'b1, payload);
     end
-    payload.push_back(32'h0);
+    return repair_packet();
+  endfunction
+
+  function enf_packet repair_packet();
+    enf_words_t payload = '{32'h0};
     return env.make_packet(OP_REPAIR, DEST_BROADCAST, 0, 1'b1, payload);
   endfunction
 
@@ -51,21 +57,85 @@ class enf_test_ports_random extends enf_test_ports;
     end
   endtask
 
-  // the host keeps two words of room in the FIFO, so that no push can find it full
-  task tap_traffic(input int unsigned count);
+  // The host keeps two words of room in the FIFO, so that no push can find it full. Packets are
+  // cut at random with a TCK reset, after one of their words or after the last, while the TAP
+  // bridge owns the ring or waits for it, and the last packet of a call that cut none is cut on
+  // the ring after its header. The round that starves the egress credits sends its TAP packets
+  // whole, so that no abort moves the ring away from its AXI4-Stream bursts. A reset after the
+  // last push waits until the trailer has reached the ring, and a reset in mid-packet leaves at
+  // least two words unsent, because the testbench takes a trailer at node 0 that follows every
+  // word but the trailer for the host's own.
+  task tap_traffic(input int unsigned count, input bit cuts);
+    bit cut_done = !cuts;
     tap_busy = 1'b1;
-    repeat (count) begin
-      enf_words_t words = packet_words(short_packet());
+    for (int unsigned packet = 0; packet < count; packet++) begin
+      bit forced = !cut_done && packet == count - 1;
+      bit cut = forced || cuts && random_range(0, 2) == 0;
+      enf_words_t words = packet_words(forced ? repair_packet() : short_packet());
+      int unsigned cut_after = words.size() < 3 || random_range(0, 3) == 0 ? words.size() :
+          random_range(1, words.size() - 2);
       repeat (random_range(0, 300)) @(negedge env.vif.clk);
       foreach (words[i]) begin
         bit room;
         while (env.tap.sent_data.size() >= 6) @(negedge env.vif.clk);
         env.tap.push_word(words[i], i == words.size() - 1, room);
         check(room, $sformatf("tap: word %h found the FIFO full", words[i]));
+        if (cut && i + 1 == cut_after) break;
+      end
+      if (cut) begin
+        tap_cut(cut_after == words.size(), forced);
+        cut_done = 1'b1;
       end
       tap_packets++;
     end
     tap_busy = 1'b0;
+  endtask
+
+  // A TCK reset soon after a push or after the words have reached the ring, so that it meets
+  // the words in the FIFO, the packet on the ring or the release time. trst_n falls at a
+  // random phase of clk, at times exactly at a rising edge. When the flag rises between two clk
+  // edges and the test port is idle, a test-port packet is sampled from edge e+3, the first that
+  // the test port can take after an abort. A forced cut comes once the words are on the ring,
+  // between clk edges and with that packet.
+  task tap_cut(input bit after_last, input bit forced);
+    bit by_trst = random_range(0, 1) == 0;
+    longint unsigned period = env.clock_period;
+    longint unsigned at;
+    longint unsigned since;
+    longint unsigned edge_e;
+    if (after_last || forced || random_range(0, 1) == 0) begin
+      while (env.tap.sent_data.size() != 0) @(negedge env.vif.clk);
+    end
+    repeat (random_range(0, 12)) @(negedge env.vif.clk);
+    @(posedge env.vif.clk);
+    if (by_trst) begin
+      at = $time + (random_range(0, 3) == 0 && !forced ? 0 : random_range(1, int'(period) - 1));
+    end else begin
+      at = $time + 6 * longint'(env.tap.half_period) + random_range(1, int'(period) - 1);
+    end
+    if (forced && (at - env.edge_reference_time) % period == 0) at++;
+    since = at - env.edge_reference_time;
+    edge_e = env.edge_reference + since / period + 1;
+    fork
+      if (by_trst) begin
+        trst_pulse(random_range(1, 6), at);
+        trst_resets++;
+      end else begin
+        tms_reset(at);
+        tms_resets++;
+      end
+      if (since % period != 0 && !env.driver.busy() && (forced || random_range(0, 1) == 0)) begin
+        while (cycle_count < edge_e + 2) begin
+          @(posedge env.vif.clk);
+          #1;
+        end
+        if (!env.driver.busy()) begin
+          void'(env.send(env.status_packet(DEST_CONTROLLER, 0, 0, 1'b0)));
+          tp_packets++;
+        end
+      end
+    join
+    tap_reset_done();
   endtask
 
   task axis_traffic(input int unsigned count, input bit starved);
@@ -230,7 +300,7 @@ class enf_test_ports_random extends enf_test_ports;
     discard_gap_wanted = index % 4 == 0;
     fork
       test_port_traffic(random_range(1, 4));
-      tap_traffic(random_range(1, 2));
+      tap_traffic(random_range(1, 2), index % 4 != 1);
       axis_traffic(random_range(2, 6), index % 4 == 1);
       sink_traffic(3000);
       begin
@@ -266,6 +336,10 @@ class enf_test_ports_random extends enf_test_ports;
     $display("PORTS_RANDOM rounds=%0d locked=%0d test_port=%0d tap=%0d axis=%0d tap_words_timed=%0d both_headers=%0d both_headers_granted=%0d",
              rounds, locked_rounds, tp_packets, tap_packets, axis_packets,
              env.model.tap_words_timed, both, both_free);
+    $display("PORTS_TAP_RESETS trst=%0d tms=%0d seen=%0d at_edge=%0d owned=%0d closed=%0d words_cut=%0d grants=%0d",
+             trst_resets, tms_resets, env.model.tap_resets_seen, env.model.tap_resets_at_edge,
+             env.model.tap_aborts_owned, env.model.tap_aborts_closed, env.model.tap_words_cut,
+             env.model.tap_abort_grants);
     $display("PORTS_TIMING setting_decisions=%0d tap_words_exact=%0d stalled_packets=%0d made_trailer_credits=%0d starved_packets=%0d deferred_trailers=%0d credit_edge_decisions=%0d refused_words=%0d gapped_discards=%0d discard_held_cycles=%0d frame_order_decisions=%0d",
              env.model.setting_decisions, env.model.tap_words_exact, stalled_packets,
              env.model.made_trailer_credits, starved_packets, env.model.deferred_trailers,
@@ -288,6 +362,9 @@ class enf_test_ports_random extends enf_test_ports;
           "no idle run inside a discarded packet reached the release time");
     check(env.model.frame_order_decisions != 0,
           "no controller frame word met a dropped test-port word that changes it");
+    check(env.model.tap_aborts_closed != 0, "no TCK reset closed a TAP packet on the ring");
+    check(env.model.tap_abort_grants != 0,
+          "no port was granted in the first cycle after the abort of a TCK reset");
     final_state("after the rounds");
   endtask
 
