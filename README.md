@@ -212,7 +212,7 @@ route, with a hold margin of 20 ps. Pieces with many ports for their cells get a
 | scan | 26,894 | 3,550.0 | +940.1 / 0 | +34.6 / 0 | +1,357.7 / 0 | +26.1 / 0 | 26,836, 0 | 0 | 63 min |
 | mbist | 41,131 | 5,001.8 | +1,045.6 / 0 | +58.2 / 0 | +1,379.4 / 0 | +23.8 / 0 | 42,428, 0 | 0 | 69 min |
 | bira | 16,130 | 1,825.6 | +587.2 / 0 | +47.0 / 0 | +1,583.2 / 0 | +36.3 / 0 | 17,996, 0 | 0 | 24 min |
-| store | | | | | | | | | not run (see Known issues) |
+| store | 24,455 | 2,644.6 | +342.2 / 0 | +48.4 / 0 | +920.1 / 0 | +38.3 / 0 | 26,726, 0 | 0 | 54 min |
 
 Cells are counted after layout, with buffers and tie cells. Run times are on four cores of an
 8-core machine that ran other builds beside them. The scan piece was laid out from this
@@ -253,8 +253,6 @@ inverted; that was not repeated on this netlist.
 
 ## Known issues
 
-- The result store (`enf_node_store`) has no routed layout, because it has not been run on the
-  split node.
 - The head meets hold at the fast corner by +3.8 ps, inside the 20 ps margin that the hold
   repair aims at, though not negative.
 - Each layout piece is timed alone against the port budget. The paths that leave a piece and
@@ -313,11 +311,14 @@ inverted; that was not repeated on this netlist.
 - The reference model decides ring ownership, the ownership errors and `axis_in_tready` under
   the credit rule, and checks them under random traffic (`top_ports_random`). It accepts either
   answer only where the specification leaves one free: `axis_in_tready` in the grant cycle, and
-  the edge of a TAP word whose Update-DR falls on a `clk` edge. The specification gives no delay
-  for the abort that a TCK reset sends to the ingress, so the model ends a TAP discard at the
-  latest edge a two-flop synchronizer allows, and a design with a shorter delay that granted
-  another port in between would fail a test that it meets. Only directed tests reach that case.
+  the edge of a TAP word whose Update-DR falls on a `clk` edge, and the first edge that samples
+  a Test-Logic-Reset flag that rises at a `clk` edge. The specification does not order the last
+  error of a test-port word dropped at the edge of another error, and the model accepts either.
   The controller frame's order against a drop is checked for frame words 1 to 5.
+- `top_reset_traffic` asserts `trst_n` through a testbench call that does not give its phase, so
+  there the model also accepts the abort one edge early. No test cuts a TAP packet with a TCK
+  reset just before its trailer, because the testbench would take the abort trailer for the
+  host's own. Only `top_tap_abort` has a TAP word due at the edge after the abort.
 - The reference model compares every `TAPSTATUS` read except the ownership bit, which the
   specification lets lag by a few `tck` periods. A TAP word with a bad header that the ingress
   discards is not seen at node 0, so a `TAPSTATUS` read after one would count it as still held,
