@@ -28,8 +28,8 @@ class enf_env;
   int               tap_remaining;
 
   // packet framing at the front of the TAP host's sent words, and the words taken off as discarded
-  enf_tap_fifo_state tap_frame;
-  int unsigned      tap_discarded;
+  enf_tap_fifo_state   tap_frame;
+  int unsigned         tap_discarded;
 
   // time of one clk edge and the period, to place Update-DR edges among the clk edges
   longint unsigned  edge_reference;
@@ -155,8 +155,8 @@ class enf_env;
                      longint'(clock_period));
   endfunction
 
-  // The front sent word framed as the TAP model frames the words that the ingress takes, in the
-  // framing state that the word would leave behind.
+  // Frames the front sent word as the TAP model frames the FIFO, and tells whether the ingress
+  // discards it. next holds the framing that follows the word.
   function bit tap_front_discarded(output enf_tap_fifo_state next);
     enf_tap_word_t word;
     next = null;
@@ -237,10 +237,8 @@ class enf_env;
       // taken off ahead of a later one no longer matches the front.
       while (tap_status.left_discarded.size() != 0) begin
         enf_tap_word_t left = tap_status.left_discarded.pop_front();
-        if (tap_front_discarded(next) && tap.sent_data[0] == left.data &&
-            tap.sent_last[0] == left.last) begin
-          tap_drop_front(next);
-        end
+        if (!tap_front_discarded(next)) continue;
+        if (tap.sent_data[0] == left.data && tap.sent_last[0] == left.last) tap_drop_front(next);
       end
     end
   endtask

@@ -356,8 +356,10 @@ class enf_test_tap_bad extends enf_test_tap_host;
           discarded_sent
           ));
     check(env.tap_discarded == discarded_sent, $sformatf(
-          "%0d sent words taken off as discarded, the test sent %0d", env.tap_discarded,
-          discarded_sent));
+          "%0d sent words taken off as discarded, the test sent %0d",
+          env.tap_discarded,
+          discarded_sent
+          ));
     check(env.tap_status.reads_after_discard >= 12, $sformatf(
           "%0d TAPSTATUS reads after a discarded word left", env.tap_status.reads_after_discard));
     check(env.tap_status.reads_discard_held >= 12, $sformatf(
