@@ -94,35 +94,12 @@ fourth edge after ``clk`` edge 2, and either value is accepted between them. The
 level, the full and empty bits against the level read, the word-dropped bit,
 the core-in-reset bit and the reserved bits are compared, and a read fails on
 any value outside the rule. The ownership bit is not compared, because the
-specification lets it lag by a few ``tck`` periods.
-
-The model splits the words of the PACKET Update-DR edges into packets as the
-ingress does, by the header check and the length field. A packet whose header
-fails the check runs to the word with the last bit set, and none of its words
-reaches node 0. The model takes each of them out of the FIFO at its first
-offer, the third ``clk`` edge after the first edge that follows its Update-DR,
-and never before the edge after the word ahead of it. A discarded header that
-comes after the TAP bridge has released the ring needs a new grant, and it
-leaves at the first edge that the ownership lock allows. Each discarded word is
-handed to the reference model as a TAP bridge word at that edge, and the
-testbench leaves it out when it pairs the words seen at node 0 with the words
-that the host sent, so any test can send TAP packets with bad headers. After an
-Update-DR whose outcome the rule leaves open (ignored or pushed at the end of a
-core reset, pushed or dropped at a full FIFO), the model keeps one state per
-outcome. A read must fit one of them in its level and word-dropped bit, and the
-states that it rules out are removed. The count of reads taken with more than
-one state is printed with the test result. ``model_selftest`` applies the rule
-to hand-worked edges, where levels off by one, a wrong word-dropped bit and a
-wrong core-in-reset bit must fail.
-
-The model does not know which port holds the ring when a discarded header needs
-a new grant. If another port holds it then, the model places the header too
-early and the reference model reports a port mismatch for it. A discarded word
-that only some of the open outcomes hold is not handed to the reference model.
-A TAP packet that the ingress cuts at the stall limit is not modelled, because
-the rest of its words are discarded behind a good header. The model follows at
-most eight states, and past that it follows only the first and compares no
-level or word-dropped bit until the next reset of either domain.
+specification lets it lag by a few ``tck`` periods. After an Update-DR whose
+outcome the rule leaves open, the level and the word-dropped bit are not
+compared until the next reset of either domain, and the count of such reads is
+printed with the test result. ``model_selftest`` applies the rule to hand-worked
+edges, where levels off by one, a wrong word-dropped bit and a wrong
+core-in-reset bit must fail.
 
 The memory model (``enf_mem_model.svh``)
 keeps its own copy of every memory with its faults and spare rows and columns,

@@ -151,9 +151,6 @@ class enf_tap_status_model;
   enf_ref_model      ports;
   int unsigned       node_count;
 
-  // discarded words in the order they left the FIFO, for the pairing of the host's sent words
-  enf_tap_word_t     left_discarded       [$];
-
   // state at the point the walk has reached, one per open outcome
   longint            edge_times           [$];
   enf_tap_fifo_state states               [$];
@@ -435,7 +432,6 @@ class enf_tap_status_model;
       end
       discards_counted++;
       discards_since_read++;
-      left_discarded.push_back(word);
       if (ports != null) begin
         ports.foreign_input(edge_number(word.taken_late), word.data, word.last, SRC_TAP);
       end

@@ -27,10 +27,6 @@ class enf_env;
   int unsigned      tap_fed;
   int               tap_remaining;
 
-  // packet framing at the front of the TAP host's sent words, and the words taken off as discarded
-  enf_tap_fifo_state   tap_frame;
-  int unsigned         tap_discarded;
-
   // time of one clk edge and the period, to place Update-DR edges among the clk edges
   longint unsigned  edge_reference;
   longint unsigned  edge_reference_time;
@@ -57,8 +53,6 @@ class enf_env;
     apb = new(apb_vif, node_count);
     tap = new(tap_vif);
     tap_status = new();
-    tap_status.ports = model;
-    tap_frame = new();
     tap_monitor = new(tap_vif, vif, tap_status);
     axis_in = new(axis_vif);
     axis_out = new(axis_vif);
@@ -155,31 +149,9 @@ class enf_env;
                      longint'(clock_period));
   endfunction
 
-  // Frames the front sent word as the TAP model frames the FIFO, and tells whether the ingress
-  // discards it. next holds the framing that follows the word.
-  function bit tap_front_discarded(output enf_tap_fifo_state next);
-    enf_tap_word_t word;
-    next = null;
-    if (tap.sent_data.size() == 0) return 1'b0;
-    next = tap_frame.copy();
-    word.has_word = 1'b1;
-    word.data = tap.sent_data[0];
-    word.last = tap.sent_last[0];
-    next.frame_word(word, node_count);
-    return word.discarded;
-  endfunction
-
-  function void tap_drop_front(input enf_tap_fifo_state next);
-    tap_frame = next;
-    void'(tap.sent_data.pop_front());
-    void'(tap.sent_last.pop_front());
-    tap_discarded++;
-  endfunction
-
   // TAP bridge words into the model, at the edge at which node 0 shows them less three
   task tap_feed();
     forever begin
-      enf_tap_fifo_state next;
       @(negedge vif.clk);
       #2;
       while (tap.update_times.size() != 0 && clock_period != 0) begin
@@ -189,11 +161,7 @@ class enf_env;
         longint unsigned reset_time = tap.reset_times.pop_front();
         model.tap_reset_seen(longint'(edge_reference), longint'(reset_time - edge_reference_time),
                              longint'(clock_period));
-        tap_frame.clear();
       end
-
-      // every reset empties the FIFO and starts the framing at a header
-      if (vif.rst_n !== 1'b1 || vif.trst_n !== 1'b1) tap_frame.clear();
       while (head_tap_words.size() != 0) begin
         enf_ring_word_t word = head_tap_words.pop_front();
         longint unsigned seen_edge = head_tap_edges.pop_front();
@@ -206,18 +174,13 @@ class enf_env;
           if (tap_reset_pending) model.tap_close(transfer_edge);
           tap.sent_data.delete();
           tap.sent_last.delete();
-          tap_frame.clear();
           tap_remaining = 0;
           continue;
         end
-
-        // sent words ahead of this one that the ingress discarded never reach node 0
-        while (tap_front_discarded(next)) tap_drop_front(next);
         if (tap.sent_data.size() == 0) begin
           check(1'b0, $sformatf("tap: ring word %h at node 0 that the host never sent", word));
           continue;
         end
-        tap_frame = next;
         model.foreign_input(transfer_edge, tap.sent_data.pop_front(), tap.sent_last.pop_front(),
                             SRC_TAP);
         tap_status.transfer(transfer_edge);
@@ -230,15 +193,6 @@ class enf_env;
       while (tap_status.verdicts.size() != 0) begin
         string problems = tap_status.verdicts.pop_front();
         check(problems == "", problems);
-      end
-
-      // A discarded word that no later word at node 0 has passed is taken off once the TAP model
-      // has placed it, because every word ahead of it has been paired by then. A word already
-      // taken off ahead of a later one no longer matches the front.
-      while (tap_status.left_discarded.size() != 0) begin
-        enf_tap_word_t left = tap_status.left_discarded.pop_front();
-        if (!tap_front_discarded(next)) continue;
-        if (tap.sent_data[0] == left.data && tap.sent_last[0] == left.last) tap_drop_front(next);
       end
     end
   endtask
