@@ -94,10 +94,17 @@ fourth edge after ``clk`` edge 2, and either value is accepted between them. The
 level, the full and empty bits against the level read, the word-dropped bit,
 the core-in-reset bit and the reserved bits are compared, and a read fails on
 any value outside the rule. The ownership bit is not compared, because the
-specification lets it lag by a few ``tck`` periods. After an Update-DR whose
-outcome the rule leaves open, the level and the word-dropped bit are not
-compared until the next reset of either domain, and the count of such reads is
-printed with the test result. ``model_selftest`` applies the rule to hand-worked
+specification lets it lag by a few ``tck`` periods. The monitor also hands the
+model each PACKET word. The model splits the words into packets as the ingress
+does and takes the words of a packet with a bad header out of the FIFO at their
+first offer, or, for a header that needs a new grant, at the first edge that
+the ownership lock allows. The reference model receives these words only in a
+test that attaches the TAPSTATUS model to it and keeps them off the driver's
+list of sent words (``top_tap_bad``). After an Update-DR whose outcome the rule
+leaves open, the model keeps one state per outcome, up to eight. A read must
+fit one of them and removes the others, and past eight states the level and the
+word-dropped bit are not compared until the next reset. The reads made while
+outcomes are open are counted in the test result. ``model_selftest`` applies the rule to hand-worked
 edges, where levels off by one, a wrong word-dropped bit and a wrong
 core-in-reset bit must fail.
 

@@ -193,7 +193,7 @@ synthesis.
 from `syn/config.mk` and `syn/enf_top.sdc`, and `syn/pnr_report.sh` reads each piece's reports
 and fails on a missing report, corner or line it cannot parse, and on any violation. The block
 is far above 40,000 cells, so it is laid out unit by unit, each piece a module of the design
-under 40,000 cells: the head (`enf_head`, every unit of the top outside the node ring), and
+under 40,000 cells after synthesis (35,153 for the memory test, the largest): the head (`enf_head`, every unit of the top outside the node ring), and
 from the node the always-on part (`enf_node_aon`), the scan host with the configuration
 (`enf_node_scan`), the memory test with collars and memory fail log (`enf_mbist`), one BIRA
 lane of four (`enf_bira`) and the result store with the status pages and repair actions
@@ -215,12 +215,13 @@ route, with a hold margin of 20 ps. Pieces with many ports for their cells get a
 | store | 24,455 | 2,644.6 | +342.2 / 0 | +48.4 / 0 | +920.1 / 0 | +38.3 / 0 | 26,726, 0 | 0 | 54 min |
 
 Cells are counted after layout, with buffers and tie cells. Run times are on four cores of an
-8-core machine that ran other builds beside them. The scan piece was laid out from this
-release's RTL before the last clean-up of the node package, which changes no logic in it. The head, aon and BIRA pieces were laid out from the RTL of the node split, after
-which the head and the BIRA lane did not change. The always-on part has since renamed two
-internal wires and takes the store's slots and the BIRA verdicts as the partition sends them,
-instead of widening them with zeros, and it was not laid out again. `syn/pnr_report.sh` printed
-the figures of each run.
+8-core machine that ran other builds beside them. The memory test and the result store were
+laid out from this release's RTL, and the scan piece from it before the last clean-up of the
+node package, which changes no logic in it. The head, aon and BIRA pieces were laid out from
+the RTL of the node split, after which the head and the BIRA lane did not change. The always-on
+part has since renamed two internal wires and takes the store's slots and the BIRA verdicts as
+the partition sends them, instead of widening them with zeros, and it was not laid out again.
+`syn/pnr_report.sh` printed the figures of each run.
 
 The node was split at its power boundary so that its pieces are modules of the design. The
 signals between the partition and the always-on part went from 3,563 bits to 1,411 bits
@@ -320,13 +321,19 @@ inverted; that was not repeated on this netlist.
   reset just before its trailer, because the testbench would take the abort trailer for the
   host's own. Only `top_tap_abort` has a TAP word due at the edge after the abort.
 - The reference model compares every `TAPSTATUS` read except the ownership bit, which the
-  specification lets lag by a few `tck` periods. A TAP word with a bad header that the ingress
-  discards is not seen at node 0, so a `TAPSTATUS` read after one would count it as still held,
-  and no test reads `TAPSTATUS` after such a word. A Capture-DR of `TAPSTATUS` comes at least 11
-  `tck` edges after an Update-DR of PACKET, because an IR scan separates them, so a level that
-  counted a new word only some edges after its Update-DR would not be caught. After an Update-DR
-  whose outcome the specification leaves open, the level and the dropped bit are not compared
-  until the next reset, and no test reaches that case.
+  specification lets lag by a few `tck` periods. The words of a TAP packet with a bad header
+  leave the FIFO in the model at their first offer, and a discarded header that needs a new
+  grant at the first edge that the ownership lock allows. Where another port holds the ring at
+  that edge the model is wrong and a test would fail on a port mismatch, and no test reaches
+  that case. The testbench matches the words seen at node 0 against the driver's list of sent
+  words, so the reference model receives the discarded words only in a test that attaches the
+  TAPSTATUS model to it and keeps them off that list (`top_tap_bad`). A change that did this in
+  every test made `top_tap_abort` fail and is not in this release. A TAP packet cut at the stall
+  limit is not modelled. A Capture-DR of `TAPSTATUS`
+  comes at least 11 `tck` edges after an Update-DR of PACKET, because an IR scan separates them,
+  so a level that counted a new word only some edges after its Update-DR would not be caught.
+  After an Update-DR whose outcome the specification leaves open, the model keeps one state per
+  outcome, up to eight, and the next read must fit one of them (`top_tap_bad`).
 - The node testbench's random traffic with memories (`node_random_memories`) holds fuse merges,
   `REPAIR_CLEAR` and `STORE_REMOVE` away from sessions, takes the memories as cleared at a
   power-off, and leaves node interrupt bits 1 and 2 open through a session. Its seeds do not
