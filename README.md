@@ -208,19 +208,17 @@ route, with a hold margin of 20 ps. Pieces with many ports for their cells get a
 | Piece | Cells | Area (um2) | Setup WNS/TNS WC (ps) | Hold WNS/TNS WC (ps) | Setup WNS/TNS BC (ps) | Hold WNS/TNS BC (ps) | Nets routed, unrouted | DRC | Run time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | head | 39,677 | 5,901.8 | +368.9 / 0 | +38.9 / 0 | +1,089.4 / 0 | +3.8 / 0 | 39,919, 0 | 0 | 104 min |
-| aon | 19,053 | 2,135.7 | +824.0 / 0 | +34.6 / 0 | +1,265.5 / 0 | +24.3 / 0 | 20,462, 0 | 0 | 29 min |
+| aon | 17,853 | 2,046.3 | +815.9 / 0 | +38.3 / 0 | +1,213.7 / 0 | +25.4 / 0 | 19,263, 0 | 0 | 29 min |
 | scan | 26,894 | 3,550.0 | +940.1 / 0 | +34.6 / 0 | +1,357.7 / 0 | +26.1 / 0 | 26,836, 0 | 0 | 63 min |
 | mbist | 41,131 | 5,001.8 | +1,045.6 / 0 | +58.2 / 0 | +1,379.4 / 0 | +23.8 / 0 | 42,428, 0 | 0 | 69 min |
 | bira | 16,130 | 1,825.6 | +587.2 / 0 | +47.0 / 0 | +1,583.2 / 0 | +36.3 / 0 | 17,996, 0 | 0 | 24 min |
 | store | 24,455 | 2,644.6 | +342.2 / 0 | +48.4 / 0 | +920.1 / 0 | +38.3 / 0 | 26,726, 0 | 0 | 54 min |
 
 Cells are counted after layout, with buffers and tie cells. Run times are on four cores of an
-8-core machine that ran other builds beside them. The memory test and the result store were
-laid out from this release's RTL, and the scan piece from it before the last clean-up of the
-node package, which changes no logic in it. The head, aon and BIRA pieces were laid out from
-the RTL of the node split, after which the head and the BIRA lane did not change. The always-on
-part has since renamed two internal wires and takes the store's slots and the BIRA verdicts as
-the partition sends them, instead of widening them with zeros, and it was not laid out again.
+8-core machine that ran other builds beside them. The always-on part, the memory test and the
+result store were laid out from this release's RTL, and the scan piece from it before the last
+clean-up of the node package, which changes no logic in it. The head and BIRA pieces were laid
+out from the RTL of the node split, after which the head and the BIRA lane did not change.
 `syn/pnr_report.sh` printed the figures of each run.
 
 The node was split at its power boundary so that its pieces are modules of the design. The
