@@ -121,41 +121,42 @@ which PyPI does not serve for Python 3.11 here, so the nearest served version is
 | 3. BIRA repair rate | at least 99% of 10,000 maps | 10,000 of 10,000 maps (100.00%), and 2,000 of 2,000 maps with a failing applied spare, against two exhaustive allocators | `make test` (`bira_target3`) |
 | 4. Repair load | within 4,096 cycles | 3,509 cycles for a full array of 652 merges at 64 nodes in the top-level testbench (`FUSE_LOAD_CYCLES` reads 3,567); 3,568 cycles to the last merge returning at the 12-cycle read latency in the fuse testbench | `make test` (`top_fuse_target4`, `fuse_target4`) |
 
-Targets 1, 3 and 4 are printed by every `make test`, and the figures above are those of both CI
-runs below. The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and with the
+Targets 1, 3 and 4 are printed by every `make test`, and the figures above are those of the CI
+runs below. Target 2 was measured again on this release's RTL with the same result. The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and with the
 sink held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876
 cycles against a stall limit of 1,024 with no abort, at eight nodes (`top_axis_throughput`) and
 at 64 nodes, where 972 words return in 972 cycles with at most 71 words in flight and no credit
 stall (`top_axis_throughput_64`), both in `make test`.
 
 
-Two clean clones of this release ran `.ci/run` with an empty home folder on an 8-core machine.
-The stages share one make, so each time below runs from the common start to the end of the
-stage, with the stage's own CPU time. The first run, on the RTL of this release, passed in 35.6
-minutes while other builds shared the machine for its first 20 minutes. The second, after the
-last changes to the ports model, ran on an otherwise idle machine and passed every stage but
-formal, where the fuse-load proof did not finish within its limit of 600 s (see `make formal`
-below).
+A clean clone of this release (commit 4486b92, whose later commits change only this README)
+ran `.ci/run` with an empty home folder on an 8-core machine, beside the last layout run for
+its first 15 minutes, and passed in 19.6 minutes. The stages share one make, so each time below
+runs from the common start to the end of the stage, with the stage's own CPU time.
 
-| Stage | First run: end, CPU time | Second run: end, CPU time |
-| --- | --- | --- |
-| lint | 273 s, 250 s, passed | 162 s, 225 s, passed |
-| elab | 329 s, 444 s, passed | 210 s, 424 s, passed |
-| test (`COVERAGE=1`) | 2,106 s, 9,916 s, 143 passed, 0 failed, 1 known | 1,999 s, 10,331 s, 144 passed, 0 failed |
-| formal | 314 s, 256 s, 19 tasks passed | 737 s, 805 s, `enf_fuse_load.prove` not finished |
-| mutants | 1,509 s, 3,355 s, passed | 1,351 s, 3,373 s, passed |
-| coverage | 2,128 s, 22 s, passed | 2,022 s, 23 s, passed |
+| Stage | End | CPU time | Result |
+| --- | --- | --- | --- |
+| lint | 208 s | 144 s | passed |
+| elab | 206 s | 249 s | passed |
+| test (`COVERAGE=1`) | 1,165 s | 5,528 s | 150 passed, 0 failed, 1 known (`top_fuse_end_reads`, failed) |
+| formal | 249 s | 243 s | 24 tasks passed |
+| mutants | 745 s | 1,651 s | passed |
+| coverage | 1,178 s | 12 s | passed |
 
-The known test of the first run (`top_ports_random_seed5`) passes after the ports-model
-changes. `make coverage` merged the files of all 144 tests over the four shipped builds and
-`top_small`: lines 99.68 % (4,027 of 4,040, 2 excluded) and branches 98.78 % (1,705 of 1,726)
-of the shipped RTL, against 90 % required, and 89 of 89 cover properties of the bound checkers
-hit. `make mutants`: 27 of 30 rows killed, 1 proved equivalent by eqy, 2 waived with their
-reasons in `dv/mutants/mutants.tsv`. `make formal`: nine property sets, 19 tasks in these runs. The same
-fuse-load proof took 24 s in the first run and 13 to 135 s in four runs by hand, so the slower
-`abc pdr` proofs now race two folds of their model with a limit of 1,200 s, and `make formal`
-then passed all 19 tasks in 2.4 minutes at four jobs (verification plan, section Formal
+`make coverage` merged the files of all 151 tests over the four shipped builds and `top_small`:
+lines 99.68 % (4,027 of 4,040, 2 excluded) and branches 98.78 % (1,705 of 1,726) of the shipped
+RTL, against 90 % required, and 89 of 89 cover properties of the bound checkers hit. `make
+mutants`: 27 of 30 rows killed, 1 proved equivalent by eqy, 2 waived with their reasons in
+`dv/mutants/mutants.tsv`. `make formal`: nine property sets, 24 tasks. The slower `abc pdr`
+proofs race two folds of their model with a limit of 1,200 s, because one fuse-load proof took
+24 s in one run and did not finish in 600 s in another (verification plan, section Formal
 proofs).
+
+Two earlier clean clones of this release, before the last model and test changes, passed in
+35.6 and 33.7 minutes (the second with the fuse-load proof not finished in 600 s), and their
+test stages took 9,916 s and 10,331 s of CPU time for 144 tests. The build flags did not change
+between those runs and this one, and the cause of the difference in CPU time was not looked
+into.
 
 ### Synthesis
 
@@ -267,12 +268,12 @@ inverted; that was not repeated on this netlist.
 - The gate-level check runs one test (`top_unicast`) at one node. The bound checkers are left
   out, because the netlist no longer has the modules they bind to, the hop monitors sit on flops
   found by name, and a test that forces the node enable vector fails on the netlist.
-- `.ci/run` took 33.7 minutes at best (second run above) against the aim of half an hour, and
-  its lint, elab and test took 33.3 minutes against the aim of ten minutes. The stages of the
-  first run spent 14,243 s of CPU time in all, 29.7 minutes on eight cores even with every core
-  busy, and the suite on the coverage images alone about 10,000 s in both runs. The 64-node tests with coverage
-  (`top_mbist_example` 598 s, `top_scan_example` 415 s, `top_random_seed1` 373 s,
-  `top_fuse_target4` 349 s) are the longest. This is the second attempt that misses the aim.
+- `.ci/run` meets the aim of half an hour in its last run (19.6 minutes), but its lint, elab
+  and test took 19.4 minutes against the aim of ten minutes, and the two earlier runs took 35.6
+  and 33.7 minutes in all. The suite on the coverage images takes the most time, and its
+  64-node tests are the longest (`top_mbist_example` 261 s, `top_random_seed1` 175 s,
+  `top_scan_example` 171 s, `top_fuse_target4` 170 s in the last run). This is the second
+  attempt that misses the ten-minute aim.
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
   design needs about 18 GB in Yosys. Verilator's checks on the flattened design (case coverage,
   latches, ordering, combinational loops, reset use) see the ring-sized units of the default
