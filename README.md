@@ -131,7 +131,7 @@ stall (`top_axis_throughput_64`), both in `make test`.
 
 A clean clone of this release (commit 4486b92, whose later commits change only this README)
 ran `.ci/run` with an empty home folder on an 8-core machine, beside the last layout run for
-its first 15 minutes, and passed in 19.6 minutes. The stages share one make, so each time below
+its first ten minutes, and passed in 19.6 minutes. The stages share one make, so each time below
 runs from the common start to the end of the stage, with the stage's own CPU time.
 
 | Stage | End | CPU time | Result |
