@@ -17,6 +17,12 @@ virtual class enf_test;
     finish();
   endtask
 
+  // Inputs from the TAP bridge reach the model three edges late, so the model is brought up to
+  // a few edges back rather than to the last word the test port drove.
+  function void model_sync();
+    env.model.advance_to(longint'(cycle_count) - 4 + longint'(env.model.latency()));
+  endfunction
+
   // verdict: own checks, then the scoreboard
   function void finish();
     int unsigned own_checks = checks_passed + checks_failed;

@@ -33,10 +33,6 @@ class enf_test_cfg_window extends enf_test_scan_base;
     write_node(node, NodeRegCfgCommit, data);
   endtask
 
-  function void model_sync();
-    env.model.advance_to(longint'(cycle_count) - 4 + longint'(env.model.latency()));
-  endfunction
-
   // staged words read back, against what was staged and against the model
   task check_staged(input int node, input enf_cfg_t cfg, input string what);
     for (int w = 0; w < 3; w++) begin

@@ -480,4 +480,40 @@ virtual class enf_test_mbist_base extends enf_test;
             ));
     end
   endfunction
+
+  // NODE_ENABLE written with its setup at an edge, so that the engine first sees it two edges
+  // later
+  task enable_at(input longint setup_edge, input int node, input bit value);
+    enf_apb_result result;
+    logic [MaxNodeCount-1:0] enables = env.driver.enable_written;
+    enables[node] = value;
+    env.apb.transfer(1'b1, 16'h0030 + 16'(4 * (node / 32)), enables[32*(node/32)+:32], result,
+                     setup_edge, 1'b1);
+    check(result.completed && !result.slverr && longint'(result.complete_edge) == setup_edge + 1,
+          $sformatf(
+          "NODE_ENABLE write set up at edge %0d completed at edge %0d",
+          setup_edge,
+          result.complete_edge
+          ));
+    env.model.enable_event(longint'(result.complete_edge) + 1, node, value);
+    env.driver.enable_written = enables;
+    env.driver.enable_state = enables;
+    env.vif.node_enable = enables;
+  endtask
+
+  // node_power_on changed by the driver so that the node first samples it at an edge
+  task power_at(input longint edge_number, input int node, input bit value);
+    env.driver.wait_idle();
+    @(negedge env.vif.clk);
+    #1;
+    check(longint'(cycle_count) + 2 <= edge_number, $sformatf(
+          "power change of node %0d planned for edge %0d, already at %0d",
+          node,
+          edge_number,
+          cycle_count
+          ));
+    env.driver.push_idle(int'(edge_number - longint'(cycle_count) - 2));
+    env.driver.push_power(node, value);
+    env.driver.push_idle(1);
+  endtask
 endclass

@@ -26,10 +26,6 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
     end
   endfunction
 
-  function void model_sync();
-    env.model.advance_to(longint'(cycle_count) - 4 + longint'(env.model.latency()));
-  endfunction
-
   function logic [WordWidth-1:0] setup(input int lanes);
     return setup_word(lanes, 4'b0001, 1'b0, ALG_MARCH_C_MINUS);
   endfunction
@@ -67,45 +63,10 @@ class enf_test_mbist_stop extends enf_test_mbist_base;
     end
   endtask
 
-  // NODE_ENABLE written through APB with its setup at an edge, so that the node first samples
-  // the change two edges later
-  task enable_at(input longint setup_edge, input int node, input bit value);
-    enf_apb_result result;
-    logic [MaxNodeCount-1:0] enables = env.driver.enable_written;
-    enables[node] = value;
-    env.apb.transfer(1'b1, 16'h0030, enables[31:0], result, setup_edge, 1'b1);
-    check(result.completed && !result.slverr && longint'(result.complete_edge) == setup_edge + 1,
-          $sformatf(
-          "NODE_ENABLE write set up at edge %0d completed at edge %0d",
-          setup_edge,
-          result.complete_edge
-          ));
-    env.model.enable_event(longint'(result.complete_edge) + 1, node, value);
-    env.driver.enable_written = enables;
-    env.driver.enable_state = enables;
-    env.vif.node_enable = enables;
-  endtask
-
   task set_enable(input int node, input bit value);
     logic [MaxNodeCount-1:0] enables = env.driver.enable_written;
     enables[node] = value;
     env.write_node_enable(enables);
-  endtask
-
-  // node_power_on changed by the driver so that the node first samples it at an edge
-  task power_at(input longint edge_number, input int node, input bit value);
-    env.driver.wait_idle();
-    @(negedge env.vif.clk);
-    #1;
-    check(longint'(cycle_count) + 2 <= edge_number, $sformatf(
-          "power change of node %0d planned for edge %0d, already at %0d",
-          node,
-          edge_number,
-          cycle_count
-          ));
-    env.driver.push_idle(int'(edge_number - longint'(cycle_count) - 2));
-    env.driver.push_power(node, value);
-    env.driver.push_idle(1);
   endtask
 
   task wait_until(input longint edge_number);

@@ -37,50 +37,9 @@ class enf_test_mbist_stop_quiet extends enf_test_mbist_base;
     fault(Ungranted, 1, SRAM_STUCK1, 0, 0);
   endfunction
 
-  function void model_sync();
-    env.model.advance_to(longint'(cycle_count) - 4 + longint'(env.model.latency()));
-  endfunction
-
   function logic [WordWidth-1:0] setup();
     return setup_word(1, 4'b0001, 1'b0, ALG_MATS_PLUS);
   endfunction
-
-  // NODE_ENABLE written with its setup at an edge, so that the engine first sees it two edges
-  // later
-  task enable_at(input longint setup_edge, input int node, input bit value);
-    enf_apb_result result;
-    logic [MaxNodeCount-1:0] enables = env.driver.enable_written;
-    enables[node] = value;
-    env.apb.transfer(1'b1, 16'h0030 + 16'(4 * (node / 32)), enables[32*(node/32)+:32], result,
-                     setup_edge, 1'b1);
-    check(result.completed && !result.slverr && longint'(result.complete_edge) == setup_edge + 1,
-          $sformatf(
-          "NODE_ENABLE write set up at edge %0d completed at edge %0d",
-          setup_edge,
-          result.complete_edge
-          ));
-    env.model.enable_event(longint'(result.complete_edge) + 1, node, value);
-    env.driver.enable_written = enables;
-    env.driver.enable_state = enables;
-    env.vif.node_enable = enables;
-  endtask
-
-  // node_power_on changed by the driver so that the node first samples it at an edge
-  task power_at(input longint edge_number, input int node, input bit value);
-    env.driver.wait_idle();
-    @(negedge env.vif.clk);
-    #1;
-    check(longint'(cycle_count) + 2 <= edge_number, $sformatf(
-          "power change of node %0d planned for edge %0d, already at %0d",
-          node,
-          edge_number,
-          cycle_count
-          ));
-    env.driver.push_idle(int'(edge_number - longint'(cycle_count) - 2));
-    env.driver.push_power(node, value);
-    env.driver.push_idle(1);
-    env.driver.wait_idle();
-  endtask
 
   // BIST_STATUS in the cycle that the read returns it, in full
   task read_bist_status(input string what);
@@ -234,8 +193,12 @@ class enf_test_mbist_stop_quiet extends enf_test_mbist_base;
     start_mbist(node, select, setup());
     predict();
     stop = schedule.grant_cycle[node] + offset;
-    if (power_off) power_at(stop, node, 1'b0);
-    else enable_at(stop - 2, node, 1'b0);
+    if (power_off) begin
+      power_at(stop, node, 1'b0);
+      env.driver.wait_idle();
+    end else begin
+      enable_at(stop - 2, node, 1'b0);
+    end
     check(stop_edge(node) == stop, $sformatf(
           "%s: node %0d stopped in cycle %0d, planned for %0d", what, node, stop_edge(node), stop));
     read_quietly(node, stop, power_off, what);

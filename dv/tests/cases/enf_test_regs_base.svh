@@ -119,12 +119,6 @@ virtual class enf_test_ctrl extends enf_test;
     read_reg(enf_apb_driver::node_addr(node, register), data, slverr);
   endtask
 
-  // Inputs from the TAP bridge reach the model three edges late, so the model is brought up to
-  // a few edges back rather than to the last word the test port drove.
-  function void model_sync();
-    env.model.advance_to(longint'(cycle_count) - 4 + longint'(env.model.latency()));
-  endfunction
-
   // ingress errors counted so far, for block interrupt bit 0
   function longint unsigned current_error_events();
     enf_model_world world;

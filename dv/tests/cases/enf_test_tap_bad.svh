@@ -9,10 +9,6 @@ class enf_test_tap_bad extends enf_test_tap_host;
     super.new(env, "top_tap_bad");
   endfunction
 
-  function longint unsigned edge_time(input longint unsigned edge_number);
-    return env.edge_reference_time + (edge_number - env.edge_reference) * env.clock_period;
-  endfunction
-
   // a packet that the header check refuses, of the given number of words with last on the final
   function enf_words_t bad_packet(input int unsigned words);
     enf_packet good = env.status_packet(DEST_UNICAST, random_range(0, env.node_count - 1), 0, 1'b0);
@@ -73,10 +69,7 @@ class enf_test_tap_bad extends enf_test_tap_host;
   task control_write(input enf_word_t data, output enf_apb_result result,
                      input longint unsigned setup_edge = 0);
     if (setup_edge == 0) @(negedge env.vif.clk);
-    env.apb.transfer(1'b1, 16'h004, data, result, setup_edge, setup_edge != 0);
-    check(result.completed && !result.slverr, $sformatf("apb: CONTROL write %h", data));
-    regs.block_write(16'h004, data);
-    env.model.lock_at(longint'(result.complete_edge), data[0], data[2:1]);
+    super.control_write(data, result, setup_edge);
   endtask
 
   // good and bad packets back to back while the ingress takes every word at once, with a read
