@@ -467,9 +467,11 @@ AXI4-Stream ingress
 A word transfers at a rising edge where ``axis_in_tvalid`` and
 ``axis_in_tready`` are both high. ``axis_in_tlast`` must be high on the trailer
 and low on every other word. ``axis_in_tready`` may be low in the cycle in
-which the port is granted. After that, it is high while the port owns the ring,
-except that a word of a packet whose header has the return flag set waits while
-the ingress holds no egress credit. The ingress holds 96 credits after reset,
+which the port is granted. After that, it is high while the port owns the ring
+and ``axis_in_tvalid`` is high, except that a word of a packet whose header has
+the return flag set waits while the ingress holds no egress credit. Outside a
+core reset, ``axis_in_tready`` is free while ``axis_in_tvalid`` is low. The
+ingress holds 96 credits after reset,
 spends one for every word of a returning AXI4-Stream packet that it admits
 (header, payload and trailer) and regains one for every word that transfers on
 ``axis_out``. A credit whose pulse comes in cycle e can be spent from cycle e+1.
@@ -658,7 +660,9 @@ mode does not use are ignored.
 
 A configuration that fails a check is refused. It is stored all the same and
 reads back on page 0 with ``config_error`` set, and the node neither shifts nor
-captures until a legal configuration commits. Its group membership applies.
+captures until a legal configuration commits, except to complete a capture
+sequence or a held shift accepted before the commit (see Capture). Its group
+membership applies.
 Across the chip the tester must keep every return field clear of every field
 that a node downstream reads, because the nodes do not check this.
 
@@ -785,8 +789,9 @@ i for a shift is ``scan_so[i]`` before the shift's pulse.
 
 Each shift is one cycle with ``cg_en`` high, with the stimulus bits on
 ``scan_si`` in that cycle. Outputs for chains from ``chain_count`` up are low.
-``scan_en`` is low in reset, with mode 0 or a refused configuration, and in the
-capture window. It is high otherwise.
+``scan_en`` is low in reset, with mode 0 or a refused configuration (apart from
+the pulse of a held shift accepted before that configuration committed), and in
+the capture window. It is high otherwise.
 
 Compare mode
 ------------
@@ -818,7 +823,9 @@ per shift the words of the next shift pass the node before that.
 Every segment in sequence returns its unload bits, also when its
 ``unload_valid`` bit is low or its pattern is unobserved, so the tester always
 gets the chain content as it is. The lists in Pattern validity tell which
-patterns the data belongs to. A segment out of sequence returns nothing.
+patterns the data belongs to. A segment out of sequence returns nothing, except
+a last segment that falls short of ``chain_length`` shifts (see Pattern
+validity).
 
 Load mode
 ---------
@@ -837,7 +844,10 @@ sequence starts in cycle C, the latest of T+2, the cycle after the pulse of
 every shift completed before the trailer, and cycle X of the previous capture
 sequence. A shift held through the previous window pulses in that window's
 cycle X (see Shifts), so a capture whose trailer follows the held shift then
-starts one cycle after X. The sequence is exact.
+starts one cycle after X. The sequence is exact. A capture sequence and a held
+shift that were accepted before a configuration commits complete with their own
+settings, whatever the new configuration. Only ``scan_en`` follows the
+configuration in force (see Chain and clock-gate interface).
 
 .. list-table::
    :header-rows: 1
@@ -911,41 +921,46 @@ A pattern commits only when every segment from the first arrived in sequence,
 each with a good trailer. A segment is in sequence when it is a first segment
 with ``segment_start_shift`` 0, or when it continues the pattern in progress
 with the same indices and valid flags and with ``segment_start_shift`` equal to
-the number of shifts received for the pattern so far. The last segment must
-also bring the pattern to at least ``chain_length`` shifts. A segment out of
-sequence sets ``stream_error``. A first segment, or a later segment out of
-sequence, that arrives while a pattern awaits further segments ends that
-pattern with a segment-sequence error. The ended pattern no longer awaits
-segments, and a following first segment or CAPTURE raises no second error for
-it. After a segment with a bad trailer the pattern ends, so its later segments
-are out of sequence.
+the number of shifts received for the pattern so far. A last segment with a good
+trailer that leaves the pattern short of ``chain_length`` shifts is out of
+sequence. The node finds this only at the trailer, so such a segment is compared
+and returns its unload bits as a segment in sequence does, and its trailer ends
+the pattern with a segment-sequence error that appends the pattern's indices
+once. A segment out of sequence sets ``stream_error``. A first segment, or a
+later segment out of sequence, that arrives while a pattern awaits further
+segments ends that pattern with a segment-sequence error. The ended pattern no
+longer awaits segments, and a following first segment or CAPTURE raises no
+second error for it. After a segment with a bad trailer the pattern ends, so its
+later segments are out of sequence.
 
 When a pattern fails, its ``load_index`` (when ``load_valid`` is set) and its
-``unload_index`` (when ``unload_valid`` is set) are appended to the invalid
-list, because a bad packet corrupts both the stimulus of the pattern that it
-loads and the expected and mask data of the pattern that it unloads. The same
-holds for a STREAM packet that an MBIST session makes the node ignore, which
-also sets ``stream_error``, and for a packet that is cut by the node becoming
-unavailable. An ignored STREAM packet appends the indices of its first prefix
-word when that word is delivered, whatever its trailer, and appends nothing
-when it is cut before that word. It does not become the pattern that failed
-last (see below), so a later segment of its pattern appends again. An ignored
-CAPTURE packet only sets ``stream_error``. A segment out of sequence counts as
-a failed pattern of its own and appends its indices in the same way when it
-ends, whether its trailer is good or bad or the packet is cut. The one
-exception is a later segment (``first_segment`` low) whose indices and valid
-flags equal those of the pattern that failed last, which appends nothing more.
-A first segment out of sequence always appends. A pattern whose first segment
-was lost is therefore still reported. A segment out of sequence is still
-shifted, with the shift numbers that its ``segment_start_shift`` gives, but it
-is not compared and its return field passes unchanged.
+``unload_index`` (when ``unload_valid`` is set) are appended to the invalid list
+in that order, because a bad packet corrupts both the stimulus of the pattern
+that it loads and the expected and mask data of the pattern that it unloads. The
+same holds for a STREAM packet that an MBIST session makes the node ignore,
+which also sets ``stream_error``, and for a packet that is cut by the node
+becoming unavailable. A STREAM packet that the node does not ignore appends
+nothing when it is cut before its second prefix word. An ignored STREAM packet
+appends the indices of its first prefix word when that word is delivered,
+whatever its trailer, and appends nothing when it is cut before that word. It
+does not become the pattern that failed last (see below), so a later segment of
+its pattern appends again. An ignored CAPTURE packet only sets ``stream_error``.
+A segment out of sequence counts as a failed pattern of its own and appends its
+indices in the same way when it ends, whether its trailer is good or bad or the
+packet is cut. The one exception is a later segment (``first_segment`` low)
+whose indices and valid flags equal those of the pattern that failed last, which
+appends nothing more. A first segment out of sequence always appends. A pattern
+whose first segment was lost is therefore still reported. A segment out of
+sequence is still shifted, with the shift numbers that its
+``segment_start_shift`` gives, but it is not compared and its return field
+passes unchanged.
 
 Every compare result and fail-log entry carries the tag of the pattern whose
 shift produced it, and the pattern's verdict is applied by that tag, never by
 arrival time. The sticky fail bits of a committed pattern are set, and its log
 entries become valid. The sticky bits of a failed pattern are dropped, and its
-log entries stay with their invalid bit set. Pattern indices come from the
-prefix only, so no later result can take the index of an invalid pattern.
+log entries become valid with their invalid bit set. Pattern indices come from
+the prefix only, so no later result can take the index of an invalid pattern.
 
 The invalid and unobserved lists hold the first 8 indices appended since the
 last clear, duplicates included, and each has a count of appended indices that
@@ -1136,7 +1151,9 @@ from 1 to 16. Words that a table does not list are zero.
      - Scan fail-log entries 0 to 7 (page 2) and 8 to 15 (page 3), two words
        each. The first word has the shift number in bits 15:0, the chain in
        bits 21:16, the invalid bit in bit 22 and the valid bit in bit 23. The
-       second word has the pattern index in bits 11:0.
+       valid bit is set once the entry's verdict is applied, and the invalid
+       bit as well when its pattern failed. The second word has the pattern
+       index (the ``unload_index`` of the compared pattern) in bits 11:0.
    * - 4
      - 1
      - MBIST state. Lanes requested in bits 2:0 (the request that the node
@@ -1290,8 +1307,8 @@ Controller frame
    * - 8
      - ``NODE_COUNT`` in bits 7:0, ``ENABLE_AXIS`` in bit 8.
 
-The ingress checks the CRC of a controller frame on the words as sent, and the
-egress regenerates it over the filled words.
+Words 9 to 16 are zero. The ingress checks the CRC of a controller frame on the
+words as sent, and the egress regenerates it over the filled words.
 
 Memory test
 ===========
@@ -1504,12 +1521,12 @@ completed untested, discards their BIRA results and records command error 7.
 
 A disable stops the session from the cycle of the accepting trailer up to and
 including the cycle of the last done pulse, whether the node is still counting
-its memories, waiting for its grant or testing. A later disable does not stop
-it and records no error. Let the engine first see the disable in cycle t. The
+its memories, waiting for its grant or testing. A later disable does not stop it
+and records no error. Let the engine first see the disable in cycle t. The
 records, done pulses and request of cycle t and earlier count. In cycle t+1 the
-request falls, the lanes abort and command error 7 is recorded. A memory whose
-done pulse came in cycle t or earlier keeps its result, and only the memories
-still in test lose theirs.
+request falls, the lanes abort and issue no memory operation from then on, and
+command error 7 is recorded. A memory whose done pulse came in cycle t or
+earlier keeps its result, and only the memories still in test lose theirs.
 
 A session with no memory to test counts its memories in the cycle after its
 accepting trailer, which is its one cycle with ``mbist_busy`` high. A disable
@@ -1880,7 +1897,7 @@ beside a wrong complement, so its length cannot be trusted at all.
 The record words form one bit stream, in which stream bit b is bit ``b mod 32``
 of record word ``b / 32``. Records follow one another without gaps, and the
 bits after the last record are zero. A record has these fields, in stream
-order.
+order, each with its lowest bit first.
 
 .. list-table::
    :header-rows: 1
@@ -2015,7 +2032,9 @@ in that cycle, so it is dropped even when the oldest waiting command starts in
 the same cycle. Codes 0 and 5 are neither queued nor counted, and codes 6 to 15
 are counted as undefined commands. A CTRL payload with a reserved bit set
 counts as an undefined command whatever its code, and a code 5 with a reserved
-bit set does not clear the errors.
+bit set does not clear the errors. Each queue overflow and undefined command
+counts in ``COMMAND_ERRORS``, and gives its command error event, in the cycle
+after it arrives.
 
 Analyze and burn
 ----------------
@@ -2050,8 +2069,9 @@ also when there is nothing to burn, so ``burn_done`` and ``no_space`` stay clear
 and the command ends with the command error interrupt.
 
 After the programming, whether it verified or not, the distributor walks the
-new block's header through the load path, as a load would, and the end of the
-array moves to where that walk ends. A mismatch in a record word or the done
+new block's header through the load path, as a load would, but reads no word
+past the block. The end of the array moves to where that walk ends. A mismatch
+in a record word or the done
 bit thus moves it past the block, and a mismatch in the header word one word
 past the header. A bad header found by this walk sets ``header_error``. A
 block that verified has its done bit, so its records are read back from the
@@ -2773,7 +2793,7 @@ reset, and REPAIR action 3 leaves them.
    * - 1
      - MBIST refused while a scan pattern or capture sequence is in progress.
        A pattern is in progress while it awaits further segments, and a
-       capture sequence from its accepted CAPTURE trailer until its cycle X.
+       capture sequence from its accepted CAPTURE trailer up to cycle X-1.
    * - 2
      - MBIST or action refused while an MBIST session is in progress.
    * - 3
@@ -2877,8 +2897,9 @@ Requests that meet
      - The frame word shows the count without the dropped word.
    * - A W1C write and a new event on one interrupt bit in one cycle.
      - The bit stays set.
-   * - A clear of ``results_lost`` and a partition power-off in one cycle.
-     - The bit stays set.
+   * - A clear of ``results_lost`` that reaches the node in cycle e+1 of a
+       power-off (see Partition power) or earlier.
+     - The power-off sets the bit. A later clear clears it.
    * - A credit spent and a credit returned in one cycle.
      - The credit count does not change.
    * - A change of the ownership lock while a port owns the ring.
@@ -2899,8 +2920,9 @@ always-on parts of the nodes (repair registers, fused bits, unrepairable flags,
 reset value.
 
 Let edge 1 be the first rising edge of ``clk`` at which ``rst_n`` is sampled
-high. The core logic leaves reset after edge 2, the first APB transfer to a
-block register can complete at edge 3, and the fuse load starts. The ingress
+high. The core logic leaves reset after edge 2, and the fuse load starts. The
+first APB transfer to a block register can complete at edge 3, and one whose
+first access cycle is earlier completes at that edge. The ingress
 and the node window leave reset four edges later, after edge 6, because a
 powered partition comes out of reset later than its router (see Partition
 power). The test port samples its first
