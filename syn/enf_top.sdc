@@ -13,8 +13,8 @@ if {$tap_present} {
 # port that is not a clock, a tap port or an asynchronous input is a core-clock port
 set tck_inputs [get_ports -quiet {tms tdi}]
 set tck_outputs [get_ports -quiet {tdo tdo_en}]
-set async_inputs [get_ports -quiet {rst_n trst_n node_power_on*}]
-set other_patterns {clk tck tms tdi tdo tdo_en rst_n trst_n node_power_on*}
+set async_inputs [get_ports -quiet {trst_n node_power_on*}]
+set other_patterns {clk tck tms tdi tdo tdo_en trst_n node_power_on*}
 
 # the node's scan and memory ports reach the pins with no logic between. make synth times them
 # at the node with the same budgets and sets ENF_NODE_PORTS_AT_NODE, because with input and output
@@ -68,12 +68,31 @@ set_output_delay -clock clk -reference_pin $port_reference -max $port_delay_max 
 set_output_delay -clock clk -reference_pin $port_reference -min $port_delay_min $clk_outputs
 
 # asynchronous inputs
-set_input_delay -clock clk -max $port_delay_max $async_inputs
-set_input_delay -clock clk -min $port_delay_min $async_inputs
-
-# both resets assert asynchronously and are released through the reset synchronizer wrapper, and
+# trst_n asserts asynchronously and is released through the reset synchronizer wrapper, and
 # node_power_on passes two synchronizer flops in its node, so no path from these ports is timed
-set_false_path -from $async_inputs
+if {[llength $async_inputs]} {
+  set_input_delay -clock clk -max $port_delay_max $async_inputs
+  set_input_delay -clock clk -min $port_delay_min $async_inputs
+  set_false_path -from $async_inputs
+}
+
+# rst_n is a core-clock input with the port budgets, because in the memory test and BIRA pieces it
+# carries the partition reset, which is already synchronized. Where it is a raw reset, only its paths
+# into the synchronizers that take it are false, so any other flop that it reaches keeps its recovery
+# and removal checks.
+set reset_port [get_ports -quiet rst_n]
+set reset_sync_cells [get_cells -quiet {u_core_reset_sync.* u_head.u_core_reset_sync.*
+  u_router.u_power_sync.stage_q* u_router.u_partition_reset_sync.*}]
+
+# the names are matched quietly, so a design that holds a reset synchronizer must find the ones that
+# rst_n feeds, or a renamed one would leave its raw reset timed unnoticed
+if {[llength $reset_port] && [llength [get_cells -quiet *reset_sync.release_q*]] &&
+  ![llength $reset_sync_cells]} {
+  error "no reset synchronizer found for rst_n"
+}
+if {[llength $reset_port] && [llength $reset_sync_cells]} {
+  set_false_path -from $reset_port -to $reset_sync_cells
+}
 
 if {$tap_present} {
   # tap ports, tdo is launched on the falling edge and sampled by the host on the rising edge
