@@ -2906,7 +2906,9 @@ powered partition comes out of reset later than its router (see Partition
 power). The test port samples its first
 word at edge 7, and the first AXI4-Stream transfer can complete at edge 7. A
 word sampled at edge 7 reaches node k at edge k+9, when every powered node is
-available.
+available. The always-on part of each node synchronizes the core reset again
+and leaves reset after edge 4, before any ring word or control-ring access can
+reach it.
 
 TCK reset
 ---------

@@ -17,6 +17,7 @@ rtl/checkers/enf_sched_checker.sv
 rtl/checkers/enf_regs_checker.sv
 rtl/checkers/enf_ctrl_stop_checker.sv
 rtl/checkers/enf_node_checker.sv
+rtl/checkers/enf_node_aon_checker.sv
 rtl/checkers/enf_node_iso_checker.sv
 rtl/checkers/enf_node_regs_checker.sv
 rtl/checkers/enf_node_irq_checker.sv

@@ -73,11 +73,24 @@ module enf_node_aon
   logic                                    regs_repair_clear_fused;
   enf_repair_state_t     [ MemPerNode-1:0] repair_state;
   enf_node_irq_t                           flags_irq_level;
+  logic                                    aon_rst_n;
+
+  // every always-on flop takes the core reset from a synchronizer of this node, because the
+  // incoming reset crosses the ring from the head and cannot be timed to every node in one cycle.
+  // The router's power-on and partition reset synchronizers take the incoming reset, so the
+  // partition release does not wait for this one.
+  enf_reset_sync u_core_reset_sync (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rst_sync_n  (aon_rst_n),
+      .rst_released()
+  );
 
   // router
   enf_ring_router u_router (
       .clk                       (clk),
-      .rst_n                     (rst_n),
+      .rst_n                     (aon_rst_n),
+      .core_rst_n                (rst_n),
       .node_id_i                 (node_id),
       .node_power_on             (node_power_on),
       .regs_node_enable          (regs_node_enable),
@@ -104,7 +117,7 @@ module enf_node_aon
   // control-ring stop and node registers
   enf_ctrl_stop u_stop (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (aon_rst_n),
       .node_id         (node_id),
       .ctrl_in_word    (ctrl_in_word),
       .ctrl_out_word   (ctrl_out_word),
@@ -115,7 +128,7 @@ module enf_node_aon
 
   enf_node_regs u_regs (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (aon_rst_n),
       .node_id                 (node_id),
       .stop_regs_access        (stop_regs_access),
       .regs_stop_data          (regs_stop_data),
@@ -149,7 +162,7 @@ module enf_node_aon
       .ENABLE_BIRA(ENABLE_BIRA)
   ) u_repair (
       .clk                    (clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (aon_rst_n),
       .regs_repair_merge      (regs_repair_merge),
       .regs_repair_clear_fused(regs_repair_clear_fused),
       .action_repair_soft     (gated_repair_soft),
@@ -198,7 +211,7 @@ module enf_node_aon
 
   enf_node_irq u_irq (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (aon_rst_n),
       .flags_irq_level(flags_irq_level),
       .regs_irq_clear (regs_irq_clear),
       .regs_irq_enable(regs_irq_enable),

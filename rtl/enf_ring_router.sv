@@ -5,6 +5,7 @@ module enf_ring_router
 ) (
     input logic                   clk,
     input logic                   rst_n,
+    input logic                   core_rst_n,
     input logic [NodeIdWidth-1:0] node_id_i,
     input logic                   node_power_on,
     input logic                   regs_node_enable,
@@ -102,12 +103,12 @@ module enf_ring_router
       .STAGES(2)
   ) u_power_sync (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (core_rst_n),
       .async_in(node_power_on),
       .sync_out(power_on_sync)
   );
 
-  assign partition_power_rst_n = rst_n & power_on_sync;
+  assign partition_power_rst_n = core_rst_n & power_on_sync;
 
   enf_reset_sync u_partition_reset_sync (
       .clk         (clk),

@@ -82,7 +82,7 @@ if {[llength $async_inputs]} {
 # and removal checks.
 set reset_port [get_ports -quiet rst_n]
 set reset_sync_cells [get_cells -quiet {u_core_reset_sync.* u_head.u_core_reset_sync.*
-  u_router.u_power_sync.stage_q* u_router.u_partition_reset_sync.*}]
+  u_router.u_power_sync.* u_router.u_partition_reset_sync.*}]
 
 # the names are matched quietly, so a design that holds a reset synchronizer must find the ones that
 # rst_n feeds, or a renamed one would leave its raw reset timed unnoticed

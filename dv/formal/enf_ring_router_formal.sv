@@ -54,6 +54,7 @@ module enf_ring_router_formal
   enf_ring_router u_router (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .core_rst_n                (rst_n),
       .node_id_i                 (node_id_i),
       .node_power_on             (node_power_on),
       .regs_node_enable          (regs_node_enable),
