@@ -8,10 +8,13 @@ link_design enf_node
 # that the top uses for each of its ring positions
 create_clock -name clk -period $::env(CLOCK_PERIOD) [get_ports clk]
 
-# the node reset comes from the reset synchronizer at the top and node_power_on passes two
-# synchronizer flops, so neither port starts a timed path. Recovery and removal are left to the
-# layout, which builds the reset tree.
+# the node's rst_n reaches only reset synchronizers in its always-on part, which release every flop
+# of the node, and node_power_on passes two synchronizer flops, so neither port starts a timed path.
+# The core reset from the head is a raw reset into those synchronizers and stays untimed in the top.
 set_false_path -from [get_ports {rst_n node_power_on}]
+
+# the reset nets are unbuffered before placement, so recovery and removal are not timed here. make
+# pnr times them in each piece, after its reset tree is built.
 set_false_path -to [get_pins -hierarchical -quiet */RESETN]
 set_false_path -to [get_pins -hierarchical -quiet */SETN]
 check_setup -verbose -no_clock -loops

@@ -6,8 +6,8 @@ read_verilog $::env(TOP_NETLIST)
 link_design enf_top
 read_sdc $::env(SDC_FILE)
 
-# before placement the reset nets are unbuffered, so recovery and removal checks are left to the
-# layout, which builds the reset tree
+# the reset nets are unbuffered before placement, so recovery and removal are not timed here. make
+# pnr times them in each piece, after its reset tree is built.
 set_false_path -to [get_pins -hierarchical -quiet */RESETN]
 set_false_path -to [get_pins -hierarchical -quiet */SETN]
 check_setup -verbose -no_clock -loops
