@@ -71,12 +71,26 @@ typedef struct {
 } enf_setting_t;
 
 // A pushed TAP word: the edges at which it can first transfer into the ingress, and for a word
-// still in the FIFO at a TCK reset the last abort cycle of that reset.
+// still in the FIFO at a TCK reset the last abort cycle of that reset. The word itself and the
+// time of its Update-DR let the model take a word that the ingress discards.
 typedef struct {
-  longint earliest;
-  longint latest;
-  longint cut_by;
+  longint               earliest;
+  longint               latest;
+  longint               cut_by;
+  logic [WordWidth-1:0] data;
+  bit                   last;
+  longint               update_time;
 } enf_tap_window_t;
+
+// The testbench side of the TAP bridge words: the words that node 0 showed for a cycle are handed
+// in before the model takes that cycle, and the words that the model takes as discarded or loses
+// to a TCK reset are handed back.
+virtual class enf_tap_host_link;
+  pure virtual function void before_cycle(input longint cycle);
+  pure virtual function void tap_discarded(input longint cycle, input longint early,
+                                           input enf_tap_window_t window);
+  pure virtual function void tap_lost(input enf_tap_window_t window);
+endclass
 
 // The cycles in which the abort of a TCK reset can act at the ingress. The pulse comes in cycle
 // e+1, so it acts on the words sampled at edge e+2.
@@ -874,6 +888,26 @@ class enf_model_world;
 
   function bit lock_allows(input enf_owner_e port);
     return !ctx.lock_valid || ctx.lock_owner == port;
+  endfunction
+
+  // The ingress takes a TAP word that it discards at its first offer, which node 0 never shows.
+  // That is a word of a discard, or a header that fails the check at a ring that the TAP bridge
+  // holds or is granted in this cycle.
+  function bit tap_word_discarded(input longint cycle, input enf_model_input_t in,
+                                  input logic [WordWidth-1:0] data);
+    if (cycle == tap_abort || stall_trailer_waits) return 1'b0;
+    case (owner)
+      OWNER_TAP: begin
+        if (discarding) return discard_source == SRC_TAP;
+        if (in_packet) return 1'b0;
+      end
+      OWNER_NONE: begin
+        if (in.tp_valid && lock_allows(OWNER_TEST_PORT)) return 1'b0;
+        if (!lock_allows(OWNER_TAP)) return 1'b0;
+      end
+      default: return 1'b0;
+    endcase
+    return header_error(data, node_count) != ERR_NONE;
   endfunction
 
   // the port that the grant rule picks at a ring with no owner, under a given lock
@@ -1837,6 +1871,12 @@ class enf_ref_model;
 
   // TAP bridge words pushed and not yet taken, and the port decisions the design broke
   enf_tap_window_t tap_windows[$];
+  bit tap_updates[longint];
+  enf_tap_host_link tap_link;
+  longint unsigned tap_discards_taken;
+  longint unsigned tap_discard_grants;
+  longint unsigned tap_discard_grants_waited;
+  longint unsigned tap_stall_discards;
   longint tap_last_transfer;
   bit tap_free;
   bit tap_mid;
@@ -1896,6 +1936,10 @@ class enf_ref_model;
     both_headers = 0;
     both_headers_no_owner = 0;
     tap_words_timed = 0;
+    tap_discards_taken = 0;
+    tap_discard_grants = 0;
+    tap_discard_grants_waited = 0;
+    tap_stall_discards = 0;
     setting_decisions = 0;
     tap_words_exact = 0;
     made_trailer_credits = 0;
@@ -2034,6 +2078,9 @@ class enf_ref_model;
     window.latest = reference_edge + offset / period + 4;
     window.earliest = (offset % period == 0) ? window.latest - 1 : window.latest;
     window.cut_by = Never;
+    window.data = '0;
+    window.last = 1'b0;
+    window.update_time = -1;
     return window;
   endfunction
 
@@ -2048,11 +2095,75 @@ class enf_ref_model;
     tap_first_edge = earliest == latest ? earliest : -1;
   endfunction
 
-  // a word that Update-DR pushed
-  function void tap_pushed(input longint reference_edge, input longint offset, input longint period);
+  // a word that Update-DR pushed, with the time of that edge
+  function void tap_pushed(input longint reference_edge, input longint offset, input longint period,
+                           input logic [WordWidth-1:0] data, input bit last,
+                           input longint update_time);
+    enf_tap_window_t window;
     if (in_reset) return;
-    tap_windows.push_back(tap_push_edges(reference_edge, offset, period));
+    window = tap_push_edges(reference_edge, offset, period);
+    window.data = data;
+    window.last = last;
+    window.update_time = update_time;
+    tap_windows.push_back(window);
+    tap_updates[update_time] = 1'b1;
     tap_free = 1'b0;
+  endfunction
+
+  // whether the model holds the word of an Update-DR, which it then takes itself when discarded
+  function bit tap_update_known(input longint update_time);
+    return tap_updates.exists(update_time);
+  endfunction
+
+  // Whether a TAP header offered in a cycle could be granted, from the owner after the cycle
+  // before and the lock in force in the cycle. Used for words that the model does not hold.
+  function bit tap_grant_possible(input longint cycle);
+    bit lock_valid = ctx.lock_valid;
+    logic [1:0] lock_owner = ctx.lock_owner;
+    logic [WordWidth-1:0] data;
+    if (worlds.size() == 0) return 1'b0;
+    if (worlds[0].owner == OWNER_TAP) return 1'b1;
+    if (worlds[0].owner != OWNER_NONE) return 1'b0;
+    foreach (ctx.settings[i]) begin
+      if (!ctx.settings[i].is_lock || ctx.settings[i].edge_number > cycle) continue;
+      lock_valid = ctx.settings[i].lock_valid;
+      lock_owner = ctx.settings[i].lock_owner;
+    end
+    if (input_at(cycle, data) && (!lock_valid || lock_owner == OWNER_TEST_PORT)) return 1'b0;
+    return !lock_valid || lock_owner == OWNER_TAP;
+  endfunction
+
+  // The first waiting TAP word, when the ingress discards it in this cycle, is taken here at its
+  // first offer, because node 0 never shows it. A word that waited for a grant is exact, and one
+  // taken at the later of two possible offer edges may have left at the earlier.
+  function void tap_discard_input(input longint cycle, ref enf_model_input_t in);
+    enf_tap_window_t window;
+    longint early;
+    longint late;
+    bit granted;
+    if (in.other_valid || in.tap_free || !in.tap_must || tap_windows.size() == 0) return;
+    if (worlds.size() == 0) return;
+    if (in.tap_stale && cycle >= worlds[0].tap_abort - 1) return;
+    window = tap_windows[0];
+    if (!worlds[0].tap_word_discarded(cycle, in, window.data)) return;
+    granted = worlds[0].owner == OWNER_NONE;
+    late = window.latest > tap_last_transfer + 1 ? window.latest : tap_last_transfer + 1;
+    early = window.earliest > tap_last_transfer + 1 ? window.earliest : tap_last_transfer + 1;
+    if (cycle != late) early = cycle;
+    in.other_valid  = 1'b1;
+    in.other_data   = window.data;
+    in.other_last   = window.last;
+    in.other_source = SRC_TAP;
+    tap_discards_taken++;
+    if (granted) tap_discard_grants++;
+    if (granted && cycle != late) tap_discard_grants_waited++;
+    if (worlds[0].discarding && header_error(worlds[0].header, node_count) == ERR_NONE) begin
+      tap_stall_discards++;
+    end
+    if (ctx.trace) begin
+      $display("model: discarded TAP word %08h taken at edge %0d", window.data, cycle);
+    end
+    if (tap_link != null) tap_link.tap_discarded(cycle, early, window);
   endfunction
 
   // The words still in the FIFO at a TCK reset are lost with it once the last abort cycle of
@@ -2182,7 +2293,8 @@ class enf_ref_model;
     // the words of the FIFO are gone once every world has passed the abort
     if (tap_aborts.size() != 0 && tap_aborts[0].assigned && cycle >= tap_aborts[0].latest) begin
       while (tap_windows.size() != 0 && tap_windows[0].cut_by <= cycle) begin
-        void'(tap_windows.pop_front());
+        enf_tap_window_t lost = tap_windows.pop_front();
+        if (tap_link != null) tap_link.tap_lost(lost);
       end
       tap_mid = 1'b0;
       void'(tap_aborts.pop_front());
@@ -2335,6 +2447,7 @@ class enf_ref_model;
     enf_model_input_t in;
     logic [WordWidth-1:0] data;
     bit valid;
+    if (tap_link != null) tap_link.before_cycle(cycle);
     valid = input_at(cycle, data);
     in = other_inputs.exists(cycle) ? other_inputs[cycle] : no_input();
     in.tp_valid = valid;
@@ -2343,6 +2456,7 @@ class enf_ref_model;
     in.tap_close = tap_closes.exists(cycle);
     tap_abort_worlds(cycle);
     port_inputs(cycle, in);
+    tap_discard_input(cycle, in);
     count_setting_decision(cycle, in);
 
     // the owner's word that a credit pulse of the decision cycle must not admit

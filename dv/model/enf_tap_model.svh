@@ -31,9 +31,12 @@ typedef enum int {
 } enf_tap_update_e;
 
 // A pushed word, and the clk edge times between which it left the FIFO. Words that reach node 0
-// are placed by their transfer there, and words that the ingress discards by the offer rule.
+// are placed by their transfer there, and words that the ingress discards by the reference model,
+// which takes them. A word that the reference model does not hold (known low) is placed here.
 typedef struct {
   int          update_id;
+  longint      update_time;
+  bit          known;
   bit          has_word;
   logic [31:0] data;
   bit          last;
@@ -135,59 +138,65 @@ class enf_tap_read;
   int unsigned            bit_count;
 endclass
 
-// The tck edges and the transfers are walked together in time order, a few clk periods behind
-// the present, because a transfer is seen at node 0 three edges after it happens.
+// a word leaving the FIFO: a transfer seen at node 0, or a word that the ingress discarded
+typedef struct {
+  longint time_ps;
+  longint early_ps;
+  longint update_time;
+} enf_tap_departure_t;
+
+// The tck edges and the departures are walked together in time order, up to the cycle that the
+// reference model takes next, because a transfer is seen at node 0 three edges after it happens
+// and a discarded word is known once the reference model has taken its cycle.
 class enf_tap_status_model;
-  enf_tap_event_t    events               [$];
-  longint            transfer_times       [$];
+  enf_tap_event_t     events               [$];
+  enf_tap_departure_t departures           [$];
 
   // clk edge numbers to time
-  longint            clock_reference;
-  longint            clock_reference_time;
-  longint            clock_period;
+  longint             clock_reference;
+  longint             clock_reference_time;
+  longint             clock_period;
 
-  // The ports model that takes the discarded words, when one is attached. Its lock and release
-  // time decide when a discarded header is granted.
-  enf_ref_model      ports;
-  int unsigned       node_count;
+  // the reference model that takes the discarded words, when one is attached
+  enf_ref_model       ports;
+  int unsigned        node_count;
 
   // state at the point the walk has reached, one per open outcome
-  longint            edge_times           [$];
-  enf_tap_fifo_state states               [$];
-  int unsigned       state_limit;
-  int                epoch;
-  int                update_count;
-  bit                fed[int];
-  bit                unknown;
-  bit                core_low;
-  longint            release_time;
-  longint            leave_time;
-  int unsigned       edges_from_release;
-  int unsigned       edges_after_leave;
+  longint             edge_times           [$];
+  enf_tap_fifo_state  states               [$];
+  int unsigned        state_limit;
+  int                 epoch;
+  int                 update_count;
+  bit                 unknown;
+  bit                 core_low;
+  longint             release_time;
+  longint             leave_time;
+  int unsigned        edges_from_release;
+  int unsigned        edges_after_leave;
 
-  enf_tap_read       reads                [$];
-  string             verdicts             [$];
+  enf_tap_read        reads                [$];
+  string              verdicts             [$];
 
   // counts for the report and the tests' coverage checks
-  int unsigned       pushes_counted;
-  int unsigned       drops_counted;
-  int unsigned       ignored_updates;
-  int unsigned       open_updates;
-  int unsigned       open_decided;
-  int unsigned       discards_counted;
-  int unsigned       discards_since_read;
-  int unsigned       discards_unfed;
-  int unsigned       orphan_transfers;
-  int unsigned       reads_compared;
-  int unsigned       reads_exact;
-  int unsigned       reads_either;
-  int unsigned       reads_unknown;
-  int unsigned       reads_in_drain;
-  int unsigned       reads_failed;
-  int unsigned       reads_after_discard;
-  int unsigned       reads_discard_held;
-  int unsigned       level_reads          [9];
-  bit                trace;
+  int unsigned        pushes_counted;
+  int unsigned        drops_counted;
+  int unsigned        ignored_updates;
+  int unsigned        open_updates;
+  int unsigned        open_decided;
+  int unsigned        discards_counted;
+  int unsigned        discards_since_read;
+  int unsigned        discards_placed;
+  int unsigned        orphan_transfers;
+  int unsigned        reads_compared;
+  int unsigned        reads_exact;
+  int unsigned        reads_either;
+  int unsigned        reads_unknown;
+  int unsigned        reads_in_drain;
+  int unsigned        reads_failed;
+  int unsigned        reads_after_discard;
+  int unsigned        reads_discard_held;
+  int unsigned        level_reads          [9];
+  bit                 trace;
 
   function new();
     enf_tap_fifo_state first = new();
@@ -254,7 +263,21 @@ class enf_tap_status_model;
 
   // a word that the TAP bridge transferred into the ingress at a clk edge
   function void transfer(input longint edge_number);
-    transfer_times.push_back(edge_time(edge_number));
+    enf_tap_departure_t departure;
+    departure.time_ps = edge_time(edge_number);
+    departure.early_ps = departure.time_ps;
+    departure.update_time = -1;
+    departures.push_back(departure);
+  endfunction
+
+  // a word of an Update-DR at a given time that the reference model took as discarded
+  function void discarded(input longint edge_number, input longint early_edge,
+                          input longint update_time);
+    enf_tap_departure_t departure;
+    departure.time_ps = edge_time(edge_number);
+    departure.early_ps = edge_time(early_edge);
+    departure.update_time = update_time;
+    departures.push_back(departure);
   endfunction
 
   // The level that a Capture-DR or an Update-DR at the newest edge sees in one state, from the
@@ -306,74 +329,60 @@ class enf_tap_status_model;
     unknown = 1'b0;
   endfunction
 
-  // A word seen at node 0 leaves the FIFO as the oldest word that the ingress forwards. Every
-  // discarded word ahead of it must have left before.
-  function void apply_transfer(input longint time_ps);
+  // A word seen at node 0 leaves the FIFO as the oldest word that the ingress forwards, and a
+  // discarded word is found by its Update-DR. A word placed here must have left before a later
+  // one reaches node 0.
+  function void apply_departure(input enf_tap_departure_t departure);
     foreach (states[s]) begin
       enf_tap_fifo_state state = states[s];
       int index = -1;
       foreach (state.words[i]) begin
         enf_tap_word_t word = state.words[i];
-        if (index < 0 && word.discarded && s == 0 && !unknown &&
-            (!word.taken || word.taken_early >= time_ps)) begin
+        if (departure.update_time >= 0) begin
+          if (index < 0 && !word.taken && word.update_time == departure.update_time) index = i;
+          continue;
+        end
+        if (index < 0 && word.discarded && !word.known && s == 0 && !unknown &&
+            (!word.taken || word.taken_early >= departure.time_ps)) begin
           verdicts.push_back($sformatf(
                              "tapstatus: a word at node 0 transferred at %0d ps before discarded word %08h left the FIFO",
-                             time_ps,
+                             departure.time_ps,
                              word.data
                              ));
         end
-        if (index < 0 && !word.taken && !word.discarded) index = i;
+        if (index < 0 && !word.taken && !(word.discarded && !word.known)) index = i;
       end
       if (index < 0) begin
         if (s == 0) orphan_transfers++;
         continue;
       end
+      if (departure.update_time >= 0) state.words[index].discarded = 1'b1;
       state.words[index].taken = 1'b1;
-      state.words[index].taken_early = time_ps;
-      state.words[index].taken_late = time_ps;
-      state.last_taken_early = time_ps;
-      state.last_taken_late = time_ps;
+      state.words[index].taken_early = departure.early_ps;
+      state.words[index].taken_late = departure.time_ps;
+      state.last_taken_early = departure.early_ps;
+      state.last_taken_late = departure.time_ps;
     end
-  endfunction
-
-  // whether the lock in force at an edge lets the TAP bridge be granted
-  function bit lock_allows(input longint edge_number);
-    bit valid = ports.ctx.lock_valid;
-    logic [1:0] owner = ports.ctx.lock_owner;
-    foreach (ports.ctx.settings[i]) begin
-      if (!ports.ctx.settings[i].is_lock || ports.ctx.settings[i].edge_number > edge_number)
-        continue;
-      valid = ports.ctx.settings[i].lock_valid;
-      owner = ports.ctx.settings[i].lock_owner;
-    end
-    return !valid || owner == OWNER_TAP;
-  endfunction
-
-  // first edge from a given one at which the lock lets the TAP bridge be granted, -1 while no
-  // setting known yet does
-  function longint grant_edge(input longint from_edge);
-    if (ports == null || lock_allows(from_edge)) return from_edge;
-    foreach (ports.ctx.settings[i]) begin
-      longint edge_number = ports.ctx.settings[i].edge_number;
-      if (ports.ctx.settings[i].is_lock && edge_number > from_edge && lock_allows(
-              edge_number
-          )) begin
-        return edge_number;
+    if (departure.update_time >= 0) begin
+      discards_counted++;
+      discards_since_read++;
+      if (trace) begin
+        $display("tapstatus: discarded word of the Update-DR at %0d ps taken at %0d ps",
+                 departure.update_time, departure.time_ps);
       end
     end
-    return -1;
   endfunction
 
-  // A discarded word leaves at its first offer, because the TAP bridge keeps the ring through
-  // the discard. A discarded header after the release time has passed needs a new grant, which
-  // is taken at the first edge that the lock allows. Another port that holds the ring then is
-  // not modelled here, and the ports model fails on the transfer.
-  function void place_discarded(input enf_tap_fifo_state state);
+  // A discarded word that the reference model does not hold leaves at its first offer, because
+  // the TAP bridge keeps the ring through the discard, and a discarded header at the first cycle
+  // in which the reference model's owner and lock let the TAP bridge be granted. With a limit, a
+  // word is placed only at an edge up to it, so that a header can wait for the grant.
+  function void place_discarded(input enf_tap_fifo_state state, input longint limit);
     foreach (state.words[i]) begin
       longint early;
       longint late;
       if (state.words[i].taken) continue;
-      if (!state.words[i].discarded) break;
+      if (state.words[i].known || !state.words[i].discarded) break;
       early = state.words[i].offer_early;
       late  = state.words[i].offer_late;
       if (state.last_taken_late >= 0 && state.last_taken_late + clock_period > late) begin
@@ -383,62 +392,19 @@ class enf_tap_status_model;
         early = state.last_taken_early + clock_period;
       end
       if (early > late) early = late;
-      if (state.words[i].header && ports != null) begin
-        int unsigned release_cycles = ports.ctx.release_time == 0 ? 1 : ports.ctx.release_time;
-        bit owner_kept = state.last_taken_late >= 0 &&
-            late - state.last_taken_late <= longint'(release_cycles) * clock_period;
-        if (!owner_kept) begin
-          longint granted = grant_edge(edge_number(late));
-          if (granted < 0) break;
-          if (edge_time(granted) != late) begin
-            late  = edge_time(granted);
-            early = late;
-          end
-        end
+      if (limit >= 0) begin
+        if (edge_number(late) > limit) break;
+        if (edge_number(late) < limit) early = edge_time(limit);
+        late = edge_time(limit);
+        if (state.words[i].header && ports != null && !ports.tap_grant_possible(limit)) break;
       end
       state.words[i].taken = 1'b1;
       state.words[i].taken_early = early;
       state.words[i].taken_late = late;
       state.last_taken_early = early;
       state.last_taken_late = late;
-    end
-  endfunction
-
-  // The ports model takes each discarded word once, and only where every open outcome places it
-  // at the same edge.
-  function void feed_discarded();
-    foreach (states[t])
-    foreach (states[t].words[i]) begin
-      enf_tap_word_t word = states[t].words[i];
-      bit agreed = 1'b1;
-      if (!word.discarded || !word.taken || fed.exists(word.update_id)) continue;
-      fed[word.update_id] = 1'b1;
-      foreach (states[s]) begin
-        bit found = 1'b0;
-        foreach (states[s].words[k]) begin
-          if (states[s].words[k].update_id == word.update_id && states[s].words[k].taken &&
-              states[s].words[k].taken_late == word.taken_late) begin
-            found = 1'b1;
-          end
-        end
-        if (!found) agreed = 1'b0;
-      end
-      // A word that only some outcomes hold is left out of the ports model, which learns of a
-      // word only when its Capture-DR found room. Where such a word matters there (one that ends
-      // a discard), the ports model fails on the words after it.
-      if (!agreed) begin
-        discards_unfed++;
-        continue;
-      end
-      discards_counted++;
+      discards_placed++;
       discards_since_read++;
-      if (ports != null) begin
-        ports.foreign_input(edge_number(word.taken_late), word.data, word.last, SRC_TAP);
-      end
-      if (trace) begin
-        $display("tapstatus: discarded word %08h taken at edge %0d", word.data, edge_number(
-                 word.taken_late));
-      end
     end
   endfunction
 
@@ -474,6 +440,8 @@ class enf_tap_status_model;
     int drops = 0;
     int ignores = 0;
     word.update_id = update_count++;
+    word.update_time = entry.time_ps;
+    word.known = ports != null && ports.tap_update_known(entry.time_ps);
     word.has_word = entry.has_word;
     word.data = entry.data;
     word.last = entry.last;
@@ -678,28 +646,34 @@ class enf_tap_status_model;
     end
   endfunction
 
-  function void place_all();
+  function void place_all(input longint limit);
     if (clock_period == 0) return;
-    foreach (states[s]) place_discarded(states[s]);
-    feed_discarded();
+    foreach (states[s]) place_discarded(states[s], limit);
   endfunction
 
-  // walk both lists up to a time, transfers first where the times are equal, and place the
-  // discarded words that the walk has made known
-  function void evaluate(input longint until_time);
+  // Walks both lists up to a time, departures first where the times are equal, and places the
+  // discarded words that the walk has made known. The limit is the clk edge up to which words
+  // are placed, or -1 for no limit.
+  function void evaluate(input longint until_time, input longint limit = -1);
     forever begin
-      bit take_transfer;
+      bit take_departure;
       bit take_event;
-      take_transfer = transfer_times.size() != 0 && transfer_times[0] <= until_time;
+      take_departure = departures.size() != 0 && departures[0].time_ps <= until_time;
       take_event = events.size() != 0 && events[0].time_ps <= until_time;
-      if (take_transfer && take_event) take_event = events[0].time_ps < transfer_times[0];
+      if (take_departure && take_event) take_event = events[0].time_ps < departures[0].time_ps;
       if (take_event) apply_event(events.pop_front());
-      else if (take_transfer) apply_transfer(transfer_times.pop_front());
+      else if (take_departure) apply_departure(departures.pop_front());
       else break;
-      place_all();
+      place_all(limit);
     end
-    place_all();
+    place_all(limit);
     foreach (states[s]) trim(states[s]);
+  endfunction
+
+  // everything before a clk edge, ahead of the reference model's step of that cycle
+  function void walk_to(input longint edge_number);
+    if (clock_period == 0) return;
+    evaluate(edge_time(edge_number) - 1, edge_number);
   endfunction
 
   function string summary();
@@ -710,7 +684,7 @@ class enf_tap_status_model;
           "TAPSTATUS reads=%0d exact=%0d either=%0d open=%0d in_drain=%0d after_discard=%0d ",
           "discard_held=%0d ",
           "failed=%0d levels_0_to_8=%s pushes=%0d drops=%0d ignored=%0d open_updates=%0d ",
-          "open_decided=%0d discarded=%0d discarded_unfed=%0d orphans=%0d"
+          "open_decided=%0d discarded=%0d placed_here=%0d orphans=%0d"
         },
         reads_compared,
         reads_exact,
@@ -727,7 +701,7 @@ class enf_tap_status_model;
         open_updates,
         open_decided,
         discards_counted,
-        discards_unfed,
+        discards_placed,
         orphan_transfers
     );
   endfunction

@@ -1,3 +1,5 @@
+typedef class enf_tap_pairing;
+
 class enf_env;
   virtual enf_tb_if vif;
   int unsigned      node_count;
@@ -27,6 +29,14 @@ class enf_env;
   int unsigned      tap_fed;
   int               tap_remaining;
 
+  // TAP bridge words seen at node 0, kept until the model takes their cycle, and the sent words
+  // that the model took as discarded or lost to a TCK reset
+  enf_tap_pairing   tap_link;
+  enf_ring_word_t   tap_arrivals      [$];
+  longint           tap_arrival_edges [$];
+  int unsigned      tap_discarded;
+  int unsigned      tap_lost;
+
   // time of one clk edge and the period, to place Update-DR edges among the clk edges
   longint unsigned  edge_reference;
   longint unsigned  edge_reference_time;
@@ -53,6 +63,9 @@ class enf_env;
     apb = new(apb_vif, node_count);
     tap = new(tap_vif);
     tap_status = new();
+    tap_status.ports = model;
+    tap_link = new(this);
+    model.tap_link = tap_link;
     tap_monitor = new(tap_vif, vif, tap_status);
     axis_in = new(axis_vif);
     axis_out = new(axis_vif);
@@ -144,18 +157,21 @@ class enf_env;
   endtask
 
   // the Update-DR edge placed among the clk edges
-  function void tap_push_window(input longint unsigned update_time);
+  function void tap_push_window(input longint unsigned update_time, input enf_word_t data,
+                                input bit last);
     model.tap_pushed(longint'(edge_reference), longint'(update_time - edge_reference_time),
-                     longint'(clock_period));
+                     longint'(clock_period), data, last, longint'(update_time));
   endfunction
 
-  // TAP bridge words into the model, at the edge at which node 0 shows them less three
+  // Update-DR edges and TCK resets into the model, the words of node 0 into the arrival queue,
+  // and the verdicts of the TAPSTATUS reads
   task tap_feed();
     forever begin
       @(negedge vif.clk);
       #2;
       while (tap.update_times.size() != 0 && clock_period != 0) begin
-        tap_push_window(tap.update_times.pop_front());
+        tap_push_window(tap.update_times.pop_front(), tap.update_data.pop_front(),
+                        tap.update_last.pop_front());
       end
       while (tap.reset_times.size() != 0 && clock_period != 0) begin
         longint unsigned reset_time = tap.reset_times.pop_front();
@@ -163,39 +179,74 @@ class enf_env;
                              longint'(clock_period));
       end
       while (head_tap_words.size() != 0) begin
-        enf_ring_word_t word = head_tap_words.pop_front();
-        longint unsigned seen_edge = head_tap_edges.pop_front();
-        longint transfer_edge = longint'(seen_edge) - 3;
-        if (word.kind == KIND_HEADER) begin
-          tap_remaining = int'(word.data[15:0]) + 2;
-        end
-        if (word.kind == KIND_TRAILER && tap_remaining > 1) begin
-          // the ingress closed the packet itself
-          if (tap_reset_pending) model.tap_close(transfer_edge);
-          tap.sent_data.delete();
-          tap.sent_last.delete();
-          tap_remaining = 0;
-          continue;
-        end
-        if (tap.sent_data.size() == 0) begin
-          check(1'b0, $sformatf("tap: ring word %h at node 0 that the host never sent", word));
-          continue;
-        end
-        model.foreign_input(transfer_edge, tap.sent_data.pop_front(), tap.sent_last.pop_front(),
-                            SRC_TAP);
-        tap_status.transfer(transfer_edge);
-        tap_remaining--;
-        tap_fed++;
+        tap_arrivals.push_back(head_tap_words.pop_front());
+        tap_arrival_edges.push_back(longint'(head_tap_edges.pop_front()) - 3);
       end
-
-      // TAPSTATUS reads, once every transfer before their Capture-DR has been seen
-      if (clock_period != 0) tap_status.evaluate(longint'($time) - 8 * longint'(clock_period));
       while (tap_status.verdicts.size() != 0) begin
         string problems = tap_status.verdicts.pop_front();
         check(problems == "", problems);
       end
     end
   endtask
+
+  // The words that node 0 showed for a cycle are paired with the host's sent words and handed
+  // to the model before it takes that cycle. By then the model has taken every discarded word
+  // ahead of them off the sent list. A trailer that the ingress made, at a TCK reset or the stall
+  // limit, must be one that the model makes as well.
+  function void tap_pair(input longint cycle);
+    while (tap_arrivals.size() != 0 && tap_arrival_edges[0] <= cycle) begin
+      enf_ring_word_t word = tap_arrivals.pop_front();
+      longint transfer_edge = tap_arrival_edges.pop_front();
+
+      // words of the cycles that a core reset took from the model
+      if (transfer_edge < model.base_cycle) begin
+        tap_remaining = 0;
+        continue;
+      end
+      check(
+          transfer_edge == cycle, $sformatf(
+          "tap: ring word %h of edge %0d reached the model at edge %0d", word, transfer_edge, cycle
+          ));
+      if (word.kind == KIND_HEADER) tap_remaining = int'(word.data[15:0]) + 2;
+
+      // a trailer in the place of the host's own is the host's only when it carries that word
+      if (word.kind == KIND_TRAILER && (tap_remaining > 1 || tap.sent_data.size() == 0 ||
+                                        tap.sent_data[0] != word.data)) begin
+        model.tap_close(transfer_edge);
+        tap_remaining = 0;
+        continue;
+      end
+      if (tap.sent_data.size() == 0) begin
+        check(1'b0, $sformatf("tap: ring word %h at node 0 that the host never sent", word));
+        continue;
+      end
+      model.foreign_input(transfer_edge, tap.sent_data.pop_front(), tap.sent_last.pop_front(),
+                          SRC_TAP);
+      tap_status.transfer(transfer_edge);
+      tap_remaining--;
+      tap_fed++;
+    end
+    tap_status.walk_to(cycle);
+  endfunction
+
+  // a sent word that the model took off the FIFO without node 0 showing it
+  function void tap_unsent(input enf_tap_window_t window, input string why);
+    if (tap.sent_data.size() == 0 || tap.sent_data[0] != window.data ||
+        tap.sent_last[0] != window.last) begin
+      check(1'b0, $sformatf(
+            "tap: the model %s word %h (last %0b), the host's next sent word is %s",
+            why,
+            window.data,
+            window.last,
+            tap.sent_data.size() == 0 ? "none" : $sformatf(
+                "%h", tap.sent_data[0]
+            )
+            ));
+      return;
+    end
+    void'(tap.sent_data.pop_front());
+    void'(tap.sent_last.pop_front());
+  endfunction
 
   // Node-window writes as the bus shows them, handed to the model with the cycle in which each
   // entered the control ring. That cycle is counted back from apb_pready, which is high
@@ -316,6 +367,8 @@ class enf_env;
     model.tap_reset_seen(longint'(cycle_count), 0, 1);
     tap.forget_state();
     tap.update_times.delete();
+    tap.update_data.delete();
+    tap.update_last.delete();
     model.tap_forget();
     repeat (low_cycles) @(negedge vif.clk);
     vif.trst_n = 1'b1;
@@ -452,4 +505,29 @@ class enf_env;
     driver.wait_idle();
     repeat (2) @(negedge vif.clk);
   endtask
+endclass
+
+// hands the model the TAP bridge words of each cycle and takes back the ones it took itself
+class enf_tap_pairing extends enf_tap_host_link;
+  enf_env env;
+
+  function new(input enf_env env);
+    this.env = env;
+  endfunction
+
+  virtual function void before_cycle(input longint cycle);
+    env.tap_pair(cycle);
+  endfunction
+
+  virtual function void tap_discarded(input longint cycle, input longint early,
+                                      input enf_tap_window_t window);
+    env.tap_unsent(window, "discarded");
+    env.tap_discarded++;
+    env.tap_status.discarded(cycle, early, window.update_time);
+  endfunction
+
+  virtual function void tap_lost(input enf_tap_window_t window);
+    env.tap_unsent(window, "lost to a TCK reset");
+    env.tap_lost++;
+  endfunction
 endclass

@@ -14,9 +14,11 @@ class enf_tap_driver;
   enf_word_t         sent_data        [$];
   bit                sent_last        [$];
 
-  // times of the Update-DR edges that pushed a word with room, for the reference model
+  // Update-DR edges that pushed a word with room, with the word, for the reference model
   bit                note_update;
   longint unsigned   update_times     [$];
+  enf_word_t         update_data      [$];
+  bit                update_last      [$];
 
   // times at which the TAP entered Test-Logic-Reset from another state, by tms or trst_n, and
   // the TAP state that the host has driven, which trst_n holds there for two more edges
@@ -144,7 +146,11 @@ class enf_tap_driver;
     tick(1'b0, 1'b0, tdo);
     shift(data_in, length, data_out);
     tick(1'b1, 1'b0, tdo);
-    if (note_update && data_out[0]) update_times.push_back($time + half_period);
+    if (note_update && data_out[0]) begin
+      update_times.push_back($time + half_period);
+      update_data.push_back(data_in[31:0]);
+      update_last.push_back(data_in[32]);
+    end
     tick(1'b0, 1'b0, tdo);
     scans++;
     lock.put();

@@ -86,8 +86,8 @@ class enf_test_ports extends enf_test_ctrl;
 
   task wait_tap_drained(input int unsigned limit = 20000);
     longint unsigned start = cycle_count;
-    while ((env.tap.sent_data.size() != 0 || head_tap_words.size() != 0) &&
-           cycle_count - start < limit) begin
+    while ((env.tap.sent_data.size() != 0 || head_tap_words.size() != 0 ||
+            env.tap_arrivals.size() != 0) && cycle_count - start < limit) begin
       @(negedge env.vif.clk);
     end
     check(env.tap.sent_data.size() == 0, $sformatf(
@@ -242,13 +242,19 @@ class enf_test_ports extends enf_test_ctrl;
     env.tap.reset();
   endtask
 
-  // The words that a TCK reset left in the FIFO never reach the ring. The host forgets them once
-  // the abort and every word before it have passed node 0, and a TAP held by trst_n is brought
-  // to Run-Test/Idle.
+  // The words that a TCK reset left in the FIFO never reach the ring, and the model takes them
+  // off the sent list once its abort has passed. A TAP held by trst_n is then brought to
+  // Run-Test/Idle.
   task tap_reset_done();
-    repeat (12) @(negedge env.vif.clk);
-    env.tap.sent_data.delete();
-    env.tap.sent_last.delete();
+    longint unsigned start = cycle_count;
+    while ((env.tap.sent_data.size() != 0 || env.tap_arrivals.size() != 0) &&
+           cycle_count - start < 200) begin
+      @(negedge env.vif.clk);
+    end
+    check(env.tap.sent_data.size() == 0, $sformatf(
+          "tap: %0d sent words neither reached the ring nor were lost to the TCK reset",
+          env.tap.sent_data.size()
+          ));
     env.tap_reset_pending = 1'b0;
     if (env.tap.in_logic_reset()) env.tap.reset();
   endtask
@@ -948,8 +954,6 @@ class enf_test_ports extends enf_test_ctrl;
     check(!status.empty && !status.owner && status.level == 5, $sformatf(
           "TAPSTATUS %h with five words waiting", status));
     trst_pulse(4);
-    env.tap.sent_data.delete();
-    env.tap.sent_last.delete();
     env.driver.wait_idle();
     env.settle();
     env.tap_reset_pending = 1'b0;

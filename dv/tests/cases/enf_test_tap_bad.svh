@@ -38,23 +38,16 @@ class enf_test_tap_bad extends enf_test_tap_host;
     return env.make_packet(OP_CAPTURE, DEST_GROUP, random_range(12, 15), 1'b1, none);
   endfunction
 
-  // The ingress discards these words, so node 0 never shows them and they are kept off the
-  // driver's list of sent words. Their Update-DR edges still go to the ports model.
-  task push_discarded(input enf_word_t data, input bit last);
-    logic [63:0] out;
-    env.tap.select(TAP_IR_PACKET);
-    env.tap.note_update = 1'b1;
-    env.tap.dr_scan({31'b0, last, data}, 33, out);
-    env.tap.note_update = 1'b0;
-    check(out[32:0] == 33'h1, $sformatf(
-          "tap: PACKET captured %h for discarded word %h", out[32:0], data));
-    discarded_sent++;
-  endtask
-
   task push_good(input enf_word_t data, input bit last);
     bit room;
     env.tap.push_word(data, last, room);
     check(room, $sformatf("tap: word %h found no room", data));
+  endtask
+
+  // the ingress discards these words, which the model takes off the sent list
+  task push_discarded(input enf_word_t data, input bit last);
+    push_good(data, last);
+    discarded_sent++;
   endtask
 
   task expect_status(input string when, input int unsigned level);
@@ -317,7 +310,6 @@ class enf_test_tap_bad extends enf_test_tap_host;
   task body();
     enf_apb_result result;
     time periods[3] = '{20ns, 31_770ps, 73_310ps};
-    env.tap_status.ports = env.model;
     env.tap.set_period(20ns);
     env.tap.reset();
     write_reg(16'h00C, 32'h0);
@@ -355,6 +347,11 @@ class enf_test_tap_bad extends enf_test_tap_host;
     check(env.tap_status.discards_counted == discarded_sent, $sformatf(
           "the model placed %0d discarded words, the test sent %0d",
           env.tap_status.discards_counted,
+          discarded_sent
+          ));
+    check(env.tap_discarded == discarded_sent, $sformatf(
+          "%0d sent words taken off as discarded, the test sent %0d",
+          env.tap_discarded,
           discarded_sent
           ));
     check(env.tap_status.reads_after_discard >= 12, $sformatf(
