@@ -66,6 +66,7 @@ package enf_tb_env_pkg;
   `include "enf_test_tap_pause.svh"
   `include "enf_test_tap_status.svh"
   `include "enf_test_tap_bad.svh"
+  `include "enf_test_tap_cut.svh"
   `include "enf_test_ports_random.svh"
   `include "enf_test_mbist_base.svh"
   `include "enf_test_mbist_repair.svh"

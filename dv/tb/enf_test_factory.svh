@@ -198,6 +198,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_tap_bad tap_bad = new(env);
       return tap_bad;
     end
+    "top_tap_stall", "top_tap_wait": begin
+      enf_test_tap_cut tap_cut = new(env, name);
+      return tap_cut;
+    end
     "top_mbist_repair": begin
       enf_test_mbist_repair mbist_repair = new(env);
       return mbist_repair;
