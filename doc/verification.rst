@@ -77,16 +77,36 @@ is counted (the abort trailer, for example), so the model keeps both orders
 until a controller frame shows one. A ``LAST_ERROR`` register read before
 that frame is compared with the first order.
 
+The model holds the word and the last bit of every TAP bridge word that the
+host pushed with room, and takes the words that the ingress discards itself,
+because node 0 never shows them. When no word reaches node 0 in a cycle in
+which the first waiting word is due, and the model's own ingress would discard
+that word, the model takes it in that cycle. That is a word of a discard after
+a bad header or a stall closure, or a header that fails the check at a ring
+that the TAP bridge holds or is granted in that cycle under the fixed priority
+and the ownership lock. A discarded header therefore waits while another port
+holds the ring or the lock refuses the TAP bridge, and is taken in the first
+cycle of its grant. A word whose Update-DR fell on a ``clk`` edge is taken at
+the later of its two possible offer edges. The testbench pairs the words that
+node 0 shows for a cycle with the host's sent words just before the model
+takes that cycle, when the model has already taken every discarded word ahead
+of them off the sent list, and the model also takes off the words that a TCK
+reset left in the FIFO. A trailer at node 0 that does not carry the host's
+next word is one that the ingress made, and the model must make a trailer for
+the TAP bridge packet in that cycle.
+
 Every TAPSTATUS read in the top-level testbench is compared by the TAPSTATUS
-model (``enf_tap_model.svh``). A monitor of the TAP pins follows the IEEE
-1149.1 state machine from ``tms``, ``trst_n`` and ``rst_n``, with the two edges
-held after ``trst_n``, and hands the model every ``tck`` edge, every Update-DR
-of PACKET, every Capture-DR of TAPSTATUS with the bits that the scan shifted
-out, and every reset of either domain. The words that the TAP bridge
-transferred come from node 0 three edges after their transfer, so the model
-walks both lists in time order eight ``clk`` periods behind the present. It
-counts a word from its Update-DR until it transferred before ``tck`` edge c-2
-of the Capture-DR, and a transfer at the time of edge c-2 allows both levels.
+model (``enf_tap_model.svh``), which every test attaches to the reference
+model. A monitor of the TAP pins follows the IEEE 1149.1 state machine from
+``tms``, ``trst_n`` and ``rst_n``, with the two edges held after ``trst_n``,
+and hands the model every ``tck`` edge, every Update-DR of PACKET, every
+Capture-DR of TAPSTATUS with the bits that the scan shifted out, and every
+reset of either domain. The words leave the FIFO by their transfers, which
+node 0 shows three edges late, and by the discards that the reference model
+takes, so the model walks its lists in time order up to the cycle that the
+reference model takes next. It counts a word from its Update-DR until it
+transferred before ``tck`` edge c-2 of the Capture-DR, and a transfer at the
+time of edge c-2 allows both levels.
 An Update-DR is ignored in the core reset, drops its word when the level at its
 own edge is 8 and pushes it otherwise. The core reset is taken as certain for
 the first three ``tck`` edges from the rise of ``rst_n`` and as over from the
@@ -94,14 +114,16 @@ fourth edge after ``clk`` edge 2, and either value is accepted between them. The
 level, the full and empty bits against the level read, the word-dropped bit,
 the core-in-reset bit and the reserved bits are compared, and a read fails on
 any value outside the rule. The ownership bit is not compared, because the
-specification lets it lag by a few ``tck`` periods. The monitor also hands the
-model each PACKET word. The model splits the words into packets as the ingress
-does and takes the words of a packet with a bad header out of the FIFO at their
-first offer, or, for a header that needs a new grant, at the first edge that
-the ownership lock allows. The reference model receives these words only in a
-test that attaches the TAPSTATUS model to it and keeps them off the driver's
-list of sent words (``top_tap_bad``). After an Update-DR whose outcome the rule
-leaves open, the model keeps one state per outcome, up to eight. A read must
+specification lets it lag by a few ``tck`` periods. A word that the reference
+model does not hold, which is a word whose Update-DR found the FIFO full or
+came at the end of a core reset, is pushed only in some outcomes. The
+TAPSTATUS model splits such a word into packets by the header check and the
+length field, with the framing of the words before it, and takes it out of
+the FIFO as discarded at its first offer, a header only in a cycle in which
+the reference model's owner and lock let the TAP bridge be granted. It does
+not know a stall closure, so such a word after one is framed as part of the
+cut packet. After an Update-DR whose outcome the rule leaves open, the model
+keeps one state per outcome, up to eight. A read must
 fit one of them and removes the others, and past eight states the level and the
 word-dropped bit are not compared until the next reset. The reads made while
 outcomes are open are counted in the test result. ``model_selftest`` applies the rule to hand-worked
@@ -355,8 +377,8 @@ ring or the release time, while the other ports wait. In every round but the
 one that starves the credits, at least one reset comes once the header of a
 TAP packet is on the ring, and when the
 test port is idle it sends a packet sampled from edge e+3, the first edge at
-which it can be granted. No reset falls just before the trailer of a TAP
-packet, because the testbench takes the abort trailer then for the host's own. At the
+which it can be granted. A mid-packet reset leaves at least two words of the
+packet unsent, so no reset falls just before its trailer. At the
 end of each round, with the ring free, a lock to
 AXI4-Stream refuses a short test-port packet, and a second one, of three words,
 is dropped under the first five words of a controller STATUS frame from
@@ -2077,6 +2099,14 @@ The findings of the design review keep their tests in the review tables.
        fourth ``tck`` edge from the rise of ``rst_n`` with the first edge
        before ``clk`` edge 2 and one of a ninth word whose edge u-2 meets the
        first transfer of a drain, each of which the next read must decide),
+       ``top_tap_stall`` (TAP packets cut at the stall limit after one to
+       eleven of their twelve words, whose rest is discarded through the word
+       with last set, with TAPSTATUS read inside the discarded rest, and a
+       rest that comes after a second stall limit and is taken from a new
+       header), ``top_tap_wait`` (TAP packets of one and three words with a
+       bad header that wait in the FIFO behind a test-port packet, an
+       AXI4-Stream packet and a lock to AXI4-Stream, with a good packet
+       behind them, and TAPSTATUS read while they wait and after them),
        ``top_axis_throughput``, ``top_ports_lock`` (the ownership lock to
        each port and to none, and a lock moved away from an owner in
        mid-packet) and ``noaxis_ports`` (the build without the
