@@ -2141,6 +2141,16 @@ class enf_ref_model;
     longint early;
     longint late;
     bit granted;
+
+    // a word that node 0 shows must not be one that the ingress discards
+    if (in.other_valid && in.other_source == SRC_TAP) begin
+      foreach (worlds[i]) begin
+        if (worlds[i].tap_word_discarded(cycle, in, in.other_data)) begin
+          worlds[i].port_fault(cycle, "TAP bridge word at node 0 that the ingress discards");
+        end
+      end
+      return;
+    end
     if (in.other_valid || in.tap_free || !in.tap_must || tap_windows.size() == 0) return;
     if (worlds.size() == 0) return;
     if (in.tap_stale && cycle >= worlds[0].tap_abort - 1) return;
