@@ -93,7 +93,8 @@ takes that cycle, when the model has already taken every discarded word ahead
 of them off the sent list, and the model also takes off the words that a TCK
 reset left in the FIFO. A trailer at node 0 that does not carry the host's
 next word is one that the ingress made, and the model must make a trailer for
-the TAP bridge packet in that cycle.
+the TAP bridge packet in that cycle. A word that node 0 shows in a cycle in
+which the model's ingress would discard it fails the test.
 
 Every TAPSTATUS read in the top-level testbench is compared by the TAPSTATUS
 model (``enf_tap_model.svh``), which every test attaches to the reference
