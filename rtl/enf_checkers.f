@@ -42,5 +42,6 @@ rtl/checkers/enf_ingress_errors_checker.sv
 rtl/checkers/enf_regs_irq_checker.sv
 rtl/checkers/enf_node_cfg_checker.sv
 rtl/checkers/enf_mbist_decode_checker.sv
+rtl/checkers/enf_fuse_walk_monitor.sv
 rtl/checkers/enf_repair_dist_load_checker.sv
 rtl/checkers/enf_tap_ctrl_checker.sv

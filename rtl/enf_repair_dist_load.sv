@@ -32,6 +32,11 @@ module enf_repair_dist_load
     input  logic                     parse_load_stopped
 );
 
+  localparam int unsigned TailBits = RepairSlots - 1;
+  localparam int unsigned WindowBits = WordWidth + TailBits;
+  localparam int unsigned PositionWidth = 7;
+  localparam logic [PositionWidth-1:0] LastMaskPosition = PositionWidth'(WindowBits - RepairSlots);
+
   enf_walk_state_e                            state_q;
   enf_walk_state_e                            state_d;
   logic                   [FuseAddrWidth-1:0] addr_q;
@@ -65,6 +70,23 @@ module enf_repair_dist_load
   logic                   [FuseAddrWidth-1:0] read_addr;
   logic                                       more_words;
 
+  logic                   [PositionWidth-1:0] mask_position_q;
+  logic                   [PositionWidth-1:0] mask_position_d;
+  logic                   [     TailBits-1:0] tail_q;
+  logic                   [     TailBits-1:0] tail_d;
+  logic                                       records_open_q;
+  logic                                       records_open_d;
+  logic                                       scan_start;
+  logic                                       scan_enable;
+  logic                   [   WindowBits-1:0] window;
+  logic                                       first_known;
+  logic                   [  RepairSlots-1:0] first_mask;
+  logic                   [PositionWidth-1:0] second_position;
+  logic                                       second_known;
+  logic                   [  RepairSlots-1:0] second_mask;
+  logic                   [PositionWidth-1:0] position_after;
+  logic                                       records_end;
+
   // header decode
   assign header = enf_fuse_block_header_t'(fuse_load_data);
   assign header_zero = fuse_load_data == '0;
@@ -84,8 +106,41 @@ module enf_repair_dist_load
   assign record_arrived = state_q == WALK_RECORD_WAIT && fuse_load_data_valid;
   assign more_words = words_left_q != FuseAddrWidth'(1);
 
+  // the slot masks are followed through the record words as they arrive, and a word is read only
+  // while the words already received leave the next mask unknown. The parser finds the same end
+  // a few cycles later, too late to hold back a read issued with the answer. The low window bits
+  // are the top of the previous word, for a mask that straddles two words.
+  assign window = {fuse_load_data, tail_q};
+  assign first_known = mask_position_q <= LastMaskPosition;
+  assign first_mask = window[mask_position_q[4:0]+:RepairSlots];
+  assign second_position = mask_position_q + PositionWidth'(record_length(first_mask));
+  assign second_known = first_known && first_mask != '0 && second_position <= LastMaskPosition;
+  assign second_mask = window[second_position[4:0]+:RepairSlots];
+  assign records_end = first_known && (first_mask == '0 || (second_known && second_mask == '0));
+
+  always_comb begin
+    position_after = mask_position_q;
+    if (second_known) begin
+      position_after = second_position + PositionWidth'(record_length(second_mask));
+    end else if (first_known) begin
+      position_after = second_position;
+    end
+  end
+
+  always_comb begin
+    records_open_d  = records_open_q && !records_end;
+    mask_position_d = position_after - PositionWidth'(WordWidth);
+    tail_d          = fuse_load_data[WordWidth-1-:TailBits];
+    if (scan_start) begin
+      records_open_d  = 1'b1;
+      mask_position_d = PositionWidth'(TailBits);
+      tail_d          = '0;
+    end
+  end
+
   // the next read leaves in the cycle of the answer, so a word costs its read latency plus one
-  // cycle. This puts the header decode between fuse_read_data and the address register.
+  // cycle. This puts the header decode and the mask scan between fuse_read_data and the address
+  // register.
   always_comb begin
     state_d = state_q;
     addr_d = addr_q;
@@ -94,6 +149,7 @@ module enf_repair_dist_load
     read_request = 1'b0;
     read_addr = addr_q;
     load_parse_block_start = 1'b0;
+    scan_start = 1'b0;
     finish = 1'b0;
     finish_end = end_q;
     finish_header_error = 1'b0;
@@ -123,6 +179,7 @@ module enf_repair_dist_load
           end else if (header_load) begin
             words_left_d = header.length;
             addr_d = addr_q + 1'b1;
+            scan_start = 1'b1;
             if (parse_load_active) begin
               state_d = WALK_BLOCK_WAIT;
             end else begin
@@ -149,7 +206,7 @@ module enf_repair_dist_load
         end
       end
       WALK_RECORD_READ: begin
-        if (!parse_load_active || words_left_q == '0) begin
+        if (!parse_load_active || !records_open_q || words_left_q == '0) begin
           if (single_q || block_next_q[FuseAddrWidth]) begin
             finish = 1'b1;
             finish_end = block_next_q;
@@ -168,7 +225,7 @@ module enf_repair_dist_load
         if (record_arrived) begin
           words_left_d = words_left_q - 1'b1;
           addr_d = addr_q + 1'b1;
-          if (parse_load_active && more_words && parse_load_room_busy) begin
+          if (parse_load_active && records_open_d && more_words && parse_load_room_busy) begin
             read_request = 1'b1;
             read_addr = addr_d;
             state_d = fuse_load_read_ready ? WALK_RECORD_WAIT : WALK_RECORD_READ;
@@ -187,6 +244,7 @@ module enf_repair_dist_load
   assign addr_enable = state_d != state_q || header_arrived || record_arrived;
   assign block_next_enable = header_arrived;
   assign words_left_enable = header_arrived || record_arrived;
+  assign scan_enable = scan_start || record_arrived;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,6 +275,18 @@ module enf_repair_dist_load
       words_left_q <= '0;
     end else if (words_left_enable) begin
       words_left_q <= words_left_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_position_q <= '0;
+      tail_q          <= '0;
+      records_open_q  <= 1'b0;
+    end else if (scan_enable) begin
+      mask_position_q <= mask_position_d;
+      tail_q          <= tail_d;
+      records_open_q  <= records_open_d;
     end
   end
 

@@ -1,21 +1,38 @@
 [tasks]
 prove
 cover
+reads
+reads_cover
 
 [options]
 prove: mode prove
 cover: mode cover
 cover: depth 16
+# the read rule is proved to a bound, because the solver time grows about threefold with every
+# cycle past ten. 13 cycles hold a walk start, a header and ten record words at the shortest
+# answer of the free macro.
+reads: mode bmc
+reads: depth 13
+reads_cover: mode cover
+reads_cover: depth 10
 
 [engines]
 # the run time of abc pdr varies widely with the load of the machine, so two folds of the model race
 prove: abc pdr
 prove: abc pdr -d
 cover: smtbmc yices
+reads: smtbmc bitwuzla
+reads_cover: smtbmc yices
 
 [script]
-read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_fuse_pkg.sv enf_fuse_ctrl.sv enf_repair_dist_load.sv enf_repair_dist_parse.sv enf_repair_dist_analyze.sv enf_repair_dist_burn.sv enf_repair_dist.sv enf_cmd_queue.sv enf_fuse.sv enf_ram_1r1w_free.sv enf_fuse_load_formal.sv --top enf_fuse_load_formal
-prep -top enf_fuse_load_formal
+prove: read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_fuse_pkg.sv enf_fuse_ctrl.sv enf_repair_dist_load.sv enf_repair_dist_parse.sv enf_repair_dist_analyze.sv enf_repair_dist_burn.sv enf_repair_dist.sv enf_cmd_queue.sv enf_fuse.sv enf_ram_1r1w_free.sv enf_fuse_load_formal.sv --top enf_fuse_load_formal
+cover: read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_fuse_pkg.sv enf_fuse_ctrl.sv enf_repair_dist_load.sv enf_repair_dist_parse.sv enf_repair_dist_analyze.sv enf_repair_dist_burn.sv enf_repair_dist.sv enf_cmd_queue.sv enf_fuse.sv enf_ram_1r1w_free.sv enf_fuse_load_formal.sv --top enf_fuse_load_formal
+prove: prep -top enf_fuse_load_formal
+cover: prep -top enf_fuse_load_formal
+reads: read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_fuse_pkg.sv enf_fuse_ctrl.sv enf_repair_dist_load.sv enf_fuse_walk_monitor.sv enf_fuse_load_reads_formal.sv --top enf_fuse_load_reads_formal
+reads_cover: read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_fuse_pkg.sv enf_fuse_ctrl.sv enf_repair_dist_load.sv enf_fuse_walk_monitor.sv enf_fuse_load_reads_formal.sv --top enf_fuse_load_reads_formal
+reads: prep -top enf_fuse_load_reads_formal
+reads_cover: prep -top enf_fuse_load_reads_formal
 
 [files]
 ../../rtl/checkers/enf_first_reset_monitor.sv
@@ -31,3 +48,5 @@ prep -top enf_fuse_load_formal
 ../../rtl/enf_fuse.sv
 enf_ram_1r1w_free.sv
 enf_fuse_load_formal.sv
+../../rtl/checkers/enf_fuse_walk_monitor.sv
+enf_fuse_load_reads_formal.sv

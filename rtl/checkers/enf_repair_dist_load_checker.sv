@@ -4,10 +4,14 @@ module enf_repair_dist_load_checker
 (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     control_load_start,
+    input logic [FuseAddrWidth-1:0] control_load_base,
+    input logic                     control_load_single,
     input logic                     load_fuse_read_valid,
     input logic [FuseAddrWidth-1:0] load_fuse_read_addr,
     input logic                     fuse_load_read_ready,
     input logic                     fuse_load_data_valid,
+    input logic [    WordWidth-1:0] fuse_load_data,
     input logic                     header_arrived,
     input logic                     header_zero,
     input logic                     header_partial,
@@ -34,8 +38,26 @@ module enf_repair_dist_load_checker
 
   logic read_fire;
   logic in_flight_q;
+  logic read_needed;
+  logic record_read;
+  logic records_end_early;
 
   assign read_fire = load_fuse_read_valid && fuse_load_read_ready;
+
+  enf_fuse_walk_monitor u_walk_monitor (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .walk_start       (control_load_start),
+      .walk_base        (control_load_base),
+      .walk_single      (control_load_single),
+      .read_fire        (read_fire),
+      .read_addr        (load_fuse_read_addr),
+      .data_valid       (fuse_load_data_valid),
+      .data             (fuse_load_data),
+      .read_needed      (read_needed),
+      .record_read      (record_read),
+      .records_end_early(records_end_early)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,8 +85,18 @@ module enf_repair_dist_load_checker
   a_read_never_waits :
   assert property (load_fuse_read_valid |-> fuse_load_read_ready);
 
+  // no word behind a zero slot mask, a block or the walk's end
+  a_read_needed :
+  assert property (read_fire |-> read_needed);
+
   c_back_to_back :
   cover property (read_fire && fuse_load_data_valid);
+
+  c_records_end_early :
+  cover property (records_end_early);
+
+  c_record_read_at_answer :
+  cover property (read_fire && record_read && fuse_load_data_valid);
 
   c_block_without_done :
   cover property (header_arrived && !header_zero && !header_bad && !header_partial && !header_done);
@@ -85,10 +117,14 @@ endmodule
 bind enf_repair_dist_load enf_repair_dist_load_checker u_enf_repair_dist_load_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .control_load_start  (control_load_start),
+    .control_load_base   (control_load_base),
+    .control_load_single (control_load_single),
     .load_fuse_read_valid(load_fuse_read_valid),
     .load_fuse_read_addr (load_fuse_read_addr),
     .fuse_load_read_ready(fuse_load_read_ready),
     .fuse_load_data_valid(fuse_load_data_valid),
+    .fuse_load_data      (fuse_load_data),
     .header_arrived      (header_arrived),
     .header_zero         (header_zero),
     .header_partial      (header_partial),

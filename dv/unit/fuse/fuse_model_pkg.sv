@@ -22,13 +22,19 @@ package fuse_model_pkg;
   typedef bit bit_queue_t[$];
   typedef int unsigned word_queue_t[$];
 
-  // outcome of a walk over an image
+  // outcome of a walk over an image. must_read marks the words that the load reads, and may_read
+  // adds those it is free to read or skip, the rest of a block behind a failed record and the
+  // blocks after it.
   typedef struct {
     merge_t      merges[$];
     int unsigned array_end;
     bit          load_error;
     bit          header_error;
     int unsigned partial_headers;
+    bit          must_read[ArrayWords];
+    bit          may_read[ArrayWords];
+    int unsigned reads_min;
+    int unsigned reads_max;
   } walk_t;
 
   function automatic int unsigned slot_width(int unsigned slot);
@@ -137,40 +143,62 @@ package fuse_model_pkg;
     walk.header_error = 0;
     walk.partial_headers = 0;
     walk.array_end = ArrayWords;
+    foreach (walk.must_read[index]) begin
+      walk.must_read[index] = 0;
+      walk.may_read[index]  = 0;
+    end
     while (addr < ArrayWords) begin
-      int unsigned header = image[addr];
-      int unsigned length = header & 32'hFF;
-      int unsigned next = addr + 1 + length;
+      int unsigned  header = image[addr];
+      int unsigned  length = header & 32'hFF;
+      int unsigned  next = addr + 1 + length;
       header_kind_e kind = header_kind(header, addr);
+      walk.must_read[addr] = 1;
+      walk.may_read[addr]  = 1;
       if (kind == HEADER_END) begin
         walk.array_end = addr;
-        return walk;
+        break;
       end
       if (kind == HEADER_BAD) begin
         walk.header_error = 1;
         walk.array_end = addr;
-        return walk;
+        break;
       end
       if (kind == HEADER_PARTIAL) begin
         walk.partial_headers++;
         addr++;
         continue;
       end
+      if (header[31] && stopped) begin
+        for (int unsigned index = 1; index <= length; index++) walk.may_read[addr+index] = 1;
+      end
       if (header[31] && !stopped && length > 0) begin
         int unsigned position = 0;
         int unsigned total = 32 * length;
-        while (total - position >= 16) begin
-          bit          [3:0] mask = 4'(take_bits(image, addr + 1, position, 4));
-          int unsigned       bits = record_bits(mask);
+        int unsigned needed = 0;
+
+        // a zero mask is read to its last bit, a short tail ends at the last record
+        forever begin
+          bit          [3:0] mask;
+          int unsigned       bits;
           int unsigned       node;
           int unsigned       memory;
           int unsigned       parity;
           int unsigned       cursor;
-          merge_t            found                                              [$];
-          if (mask == 0) break;
+          merge_t            found  [$];
+          if (total - position < 16) begin
+            needed = position;
+            break;
+          end
+          mask = 4'(take_bits(image, addr + 1, position, 4));
+          bits = record_bits(mask);
+          if (mask == 0) begin
+            needed = position + 4;
+            break;
+          end
           if (bits > total - position) begin
             stopped = 1;
             walk.load_error = 1;
+            needed = position + 4;
             break;
           end
           memory = take_bits(image, addr + 1, position + 4, 5);
@@ -182,6 +210,7 @@ package fuse_model_pkg;
           if (parity != 0) begin
             stopped = 1;
             walk.load_error = 1;
+            needed = position + bits;
             break;
           end
           cursor = position + 15;
@@ -201,8 +230,18 @@ package fuse_model_pkg;
           end
           position += bits;
         end
+        for (int unsigned index = 1; index <= length; index++) begin
+          if (index <= (needed + 31) / 32) walk.must_read[addr+index] = 1;
+          if (index <= (needed + 31) / 32 || stopped) walk.may_read[addr+index] = 1;
+        end
       end
       addr = next;
+    end
+    walk.reads_min = 0;
+    walk.reads_max = 0;
+    foreach (walk.must_read[index]) begin
+      walk.reads_min += int'(walk.must_read[index]);
+      walk.reads_max += int'(walk.may_read[index]);
     end
     return walk;
   endfunction

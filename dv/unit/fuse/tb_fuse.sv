@@ -5,6 +5,7 @@ module tb_fuse;
   localparam longint unsigned DirectedCycles = 570_000;
   localparam longint unsigned ImageCycles = 500;
   localparam longint unsigned CutCycles = 37_000;
+  localparam longint unsigned ShapeCycles = 60_000;
 
   bit              full_finished;
   bit              reduced_finished;
@@ -51,11 +52,18 @@ module tb_fuse;
     string test_name;
     longint unsigned images;
     longint unsigned cuts;
+    longint unsigned rounds;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("images=%d", images)) images = 40;
     if (!$value$plusargs("cuts=%d", cuts)) cuts = images / 2;
-    watchdog_limit = 2 * (test_name == "all" ?
-        DirectedCycles + images * ImageCycles + cuts * CutCycles : Target4Cycles);
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+    if (test_name == "all") begin
+      watchdog_limit = 2 * (DirectedCycles + images * ImageCycles + cuts * CutCycles);
+    end else if (test_name == "reads") begin
+      watchdog_limit = 2 * rounds * ShapeCycles;
+    end else begin
+      watchdog_limit = 2 * Target4Cycles;
+    end
   end
 
   initial begin

@@ -617,6 +617,33 @@ module tb_fuse_bench
     expect_equal(fuse_regs_status[StatusHeaderError], walk.header_error, {what, " header_error"});
   endfunction
 
+  // the words that the last load read, against the words that the specification has it read
+  function automatic void check_reads(walk_t walk, string what);
+    bit seen[ArrayWords];
+    int unsigned missed = 0;
+    foreach (seen[index]) seen[index] = 0;
+    foreach (read_log[index]) begin
+      int unsigned addr = read_log[index];
+      if (seen[addr]) fail($sformatf("%s read word %0d twice", what, addr));
+      else if (!walk.may_read[addr])
+        fail($sformatf("%s read word %0d, which is not read", what, addr));
+      seen[addr] = 1;
+    end
+    foreach (seen[index]) begin
+      if (walk.must_read[index] && !seen[index]) missed++;
+    end
+    if (missed != 0) fail($sformatf("%s left %0d words unread that are read", what, missed));
+    if (read_log.size() < walk.reads_min || read_log.size() > walk.reads_max) begin
+      fail($sformatf(
+           "%s read %0d words, the specification reads %0d to %0d",
+           what,
+           read_log.size(),
+           walk.reads_min,
+           walk.reads_max
+           ));
+    end
+  endfunction
+
   // a load that ends in cycle e shows load_done and its count of e - start + 1 in cycle e + 2.
   // the end is held to the last merge answer only when the walk's last read was answered
   // WalkMargin or more cycles before it, a cycle to decode that header and three to parse the
@@ -744,6 +771,7 @@ module tb_fuse_bench
     check_merges(walk.merges, what);
     check_load_status(walk, what);
     check_load_cycles(release_cycle, walk.merges.size(), what);
+    check_reads(walk, what);
     foreach (read_log[index]) begin
       if (forbidden[read_log[index]]) begin
         fail($sformatf("%s read word %0d inside a block without done", what, read_log[index]));
@@ -804,6 +832,147 @@ module tb_fuse_bench
     if (done_cycle == 0 || done_cycle > TargetCycles) begin
       fail($sformatf("target 4 missed: load took %0d cycles", done_cycle));
     end
+  endtask
+
+  // stream lengths that whole records fill exactly
+  bit stream_fits[ArrayWords*32+1];
+
+  function automatic void find_stream_fits();
+    stream_fits[0] = 1;
+    for (int unsigned bits = 1; bits <= ArrayWords * 32; bits++) begin
+      stream_fits[bits] = 0;
+      for (int unsigned mask = 1; mask < 16; mask++) begin
+        int unsigned length = record_bits(4'(mask));
+        if (length <= bits && stream_fits[bits-length]) stream_fits[bits] = 1;
+      end
+    end
+  endfunction
+
+  function automatic void records_of_bits(int unsigned bits, int unsigned node_limit,
+                                          ref record_t records[$]);
+    records.delete();
+    while (bits != 0) begin
+      int unsigned choices[$];
+      record_t     record;
+      for (int unsigned mask = 1; mask < 16; mask++) begin
+        int unsigned length = record_bits(4'(mask));
+        if (length <= bits && stream_fits[bits-length]) choices.push_back(mask);
+      end
+      record = random_record(node_limit);
+      record.mask = 4'(choices[$urandom_range(0, choices.size()-1)]);
+      records.push_back(record);
+      bits -= record_bits(record.mask);
+    end
+  endfunction
+
+  // A done block whose records take exactly the given stream bits. The words wholly behind those
+  // that the load reads hold random data, so that a word read too many shows.
+  function automatic int unsigned shaped_block(int unsigned addr, int unsigned length,
+                                               int unsigned bits, int unsigned node_limit);
+    record_t     records[$];
+    bit_queue_t  stream;
+    word_queue_t words;
+    int unsigned needed;
+    records_of_bits(bits, node_limit, records);
+    foreach (records[index]) encode_record(stream, records[index]);
+    words = pack_words(stream);
+    needed = 32 * length - bits < 16 ? length : (bits + 4 + 31) / 32;
+    fuse_array[addr] = block_header(length, 1);
+    for (int unsigned index = 0; index < length; index++) begin
+      if (index < words.size()) fuse_array[addr+1+index] = words[index];
+      else if (index < needed) fuse_array[addr+1+index] = 0;
+      else fuse_array[addr+1+index] = $urandom();
+    end
+    return addr + 1 + length;
+  endfunction
+
+  // Done blocks whose records end at a random bit of a random word, or fill the block up to a
+  // tail of at most 16 bits, between undone blocks and cut headers. In a third of the images
+  // the last block ends at word 255.
+  function automatic void shaped_image(int unsigned node_limit);
+    int unsigned addr = 0;
+    int unsigned blocks = $urandom_range(1, 6);
+    bit          to_end = $urandom_range(0, 2) == 0;
+    clear_array();
+    for (int unsigned block = 0; block < blocks && addr < ArrayWords; block++) begin
+      int unsigned pick = $urandom_range(0, 9);
+      int unsigned room = ArrayWords - 1 - addr;
+      bit          last = to_end && block == blocks - 1;
+      int unsigned length;
+      int unsigned bits;
+      if (pick == 0 && !last) begin
+        fuse_array[addr] = block_header($urandom_range(1, 255), 0) ^ 32'h0000_0100;
+        addr++;
+        continue;
+      end
+      if (pick == 1 && !last) begin
+        length = $urandom_range(0, room < 12 ? room : 12);
+        fuse_array[addr] = block_header(length, 0);
+        for (int unsigned index = 1; index <= length; index++) fuse_array[addr+index] = $urandom();
+        addr += 1 + length;
+        continue;
+      end
+      if (room == 0) begin
+        fuse_array[addr] = block_header(0, 1);
+        addr++;
+        continue;
+      end
+      if (last) length = room;
+      else if (pick < 8) length = $urandom_range(1, room < 8 ? room : 8);
+      else length = $urandom_range(1, room < 60 ? room : 60);
+      if (last || pick == 8) bits = 32 * length - $urandom_range(0, 16);
+      else bits = 32 * $urandom_range(0, length - 1) + $urandom_range(0, 31);
+      while (!stream_fits[bits]) bits--;
+      addr = shaped_block(addr, length, bits, node_limit);
+    end
+  endfunction
+
+  int unsigned shape_loads;
+  int unsigned shape_reads;
+  int unsigned shape_merges;
+  int unsigned shape_to_end;
+
+  // shaped images at every read latency and at a random latency for each read, loaded after a
+  // reset and by command 3 in turns
+  task automatic run_read_shapes(int unsigned rounds);
+    int unsigned node_limit = ENABLE_BIRA ? NODE_COUNT : 64;
+    find_stream_fits();
+    for (int unsigned round = 0; round < rounds; round++) begin
+      for (int unsigned latency = 0; latency <= 12; latency++) begin
+        walk_t           walk;
+        longint unsigned start;
+        string           what = $sformatf("shape %0d at latency %0d", round, latency);
+        shaped_image(node_limit);
+        walk = walk_image(fuse_array, NODE_COUNT);
+        if (round % 2 == 0) begin
+          reset_dut(latency);
+          wait_quiet(20000, what);
+          start = release_cycle;
+        end else begin
+          fuse_latency = latency;
+          merge_log.delete();
+          read_log.delete();
+          merge_answer_cycle = 0;
+          read_answer_cycle = 0;
+          load_done_cycle = 0;
+          first_start_cycle = 0;
+          command_write(CTRL_LOAD_FUSE);
+          wait_quiet(20000, what);
+          start = first_start_cycle;
+        end
+        check_merges(walk.merges, what);
+        check_load_status(walk, what);
+        check_load_cycles(start, walk.merges.size(), what);
+        check_reads(walk, what);
+        shape_loads++;
+        shape_reads += read_log.size();
+        shape_merges += walk.merges.size();
+        shape_to_end += int'(walk.array_end == ArrayWords);
+      end
+    end
+    fuse_latency = 0;
+    $display("%s read shapes: %0d loads, %0d words read, %0d merges, %0d to word 255", NAME,
+             shape_loads, shape_reads, shape_merges, shape_to_end);
   endtask
 
   // node state as tests leave it for analyze
@@ -1025,10 +1194,12 @@ module tb_fuse_bench
   task automatic reload_and_check(string what);
     walk_t walk = walk_image(fuse_array, NODE_COUNT);
     merge_log.delete();
+    read_log.delete();
     command_write(CTRL_LOAD_FUSE);
     wait_quiet(20000, what);
     check_merges(walk.merges, what);
     check_load_status(walk, what);
+    check_reads(walk, what);
   endtask
 
   typedef enum {
@@ -1378,6 +1549,7 @@ module tb_fuse_bench
     wait_quiet(5000, "parity boot");
     check_merges(walk.merges, "parity");
     check_load_status(walk, "parity");
+    check_reads(walk, "parity");
     expect_equal(fuse_regs_status[8:0], first.size() + second.size(), "parity end");
   endtask
 
@@ -1584,6 +1756,7 @@ module tb_fuse_bench
   string       test_name;
   int unsigned images;
   int unsigned cut_rounds;
+  int unsigned shape_rounds;
 
   initial begin
     errors = 0;
@@ -1606,9 +1779,13 @@ module tb_fuse_bench
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("images=%d", images)) images = 40;
     if (!$value$plusargs("cuts=%d", cut_rounds)) cut_rounds = images / 2;
+    if (!$value$plusargs("rounds=%d", shape_rounds)) shape_rounds = 4;
 
     if (ENABLE_BIRA && (test_name == "all" || test_name == "target4")) begin
       run_target4();
+    end
+    if (test_name == "reads") begin
+      run_read_shapes(shape_rounds);
     end
     if (test_name == "all") begin
       for (int unsigned image = 0; image < images; image++) begin
