@@ -686,9 +686,18 @@ own, with a reference written from the specification.
        together, and that the load never ends before its last merge answer
        and ends with it when the walk finished first. A command that waits
        behind a grant must start nine cycles after the last grant, which the
-       bench reads from the rise of busy in the cycle after the start.
+       bench reads from the rise of busy in the cycle after the start. The
+       eFuse reads of every boot load and reload are compared with the words
+       that the bench's own walk of the image must read, and with those it
+       may also read behind a record that fails. The read shapes place done
+       blocks whose records end at a random bit of a random word, fill their
+       block up to a tail of at most 16 bits or run to word 255, between
+       undone blocks and cut headers. They are loaded after a reset and by
+       command 3 in turns, at every read latency from 1 to 12 cycles and at a
+       random latency for each read.
      - ``fuse_random`` (40 images, 20 cut burns), ``fuse_long`` (400
-       images, 200 cut burns) and ``fuse_target4``
+       images, 200 cut burns), ``fuse_target4``, ``fuse_reads`` (52 shaped
+       images) and ``fuse_reads_long`` (520 shaped images)
    * - ``unit_sched``
      - The test scheduler against a cycle model of its rules, with random
        requests, cap changes, repair command holds and resets in mid-traffic.
@@ -721,9 +730,10 @@ Formal proofs
 module in ``dv/formal`` around one unit, or the units of the credit loop, with
 its own sby file. The harness holds a reference of the unit written from the
 specification, starts every trace in reset, drives every input freely
-afterwards and allows a further reset in any cycle. Every proof is unbounded.
-It uses the ``abc pdr`` engine, except where the table names k-induction,
-which ``smtbmc yices`` runs at the depth given there. The scheduler is proved
+afterwards and allows a further reset in any cycle. Every proof is unbounded
+except the read rule of the fuse load, which ``smtbmc bitwuzla`` checks to a
+depth of 13 cycles. The others use the ``abc pdr`` engine, except where the
+table names k-induction, which ``smtbmc yices`` runs at the depth given there. The scheduler is proved
 that way because ``abc pdr`` had not finished after ten minutes on the sums of
 its lane counts, and so is the credit loop on rings of more than one stage.
 The time of ``abc pdr`` varies widely with the load of the machine, from
@@ -740,7 +750,8 @@ took 106 s as two jobs (``make -j2 formal``) on an eight-core machine with a
 load of about seven. The longest were the proof of the TAP bridge FIFO (45 s),
 the credit loop at 64 ring stages (37 s) and the cover task of the sink bound
 (21 s). On a heavily loaded machine the TAP bridge FIFO proof has taken about
-three minutes.
+three minutes. The bounded check of the fuse-load read rule takes 218 s on its
+own with a load of about eight, and its cover task a few seconds.
 
 Yosys reads the RTL through ``read_slang`` and proves immediate assertions
 only. Every harness property ``f_<name>`` is therefore an immediate assertion,
@@ -914,6 +925,25 @@ in its own cycle and a checker may sample it one edge later.
        the load reads, with no read of its own in flight or in the cycle of
        the answer, and a burn leaves the controller idle before the walk
        after it starts.
+     - ``enf_repair_dist_load_checker``
+   * - ``enf_repair_dist_load`` with ``enf_fuse_ctrl``, checked to a depth of
+       13 cycles (tasks ``reads`` and ``reads_cover``), cover depth 10
+     - The distributor starts a walk only while the loader is idle. The
+       parser's flow control and end flags and the answers of the eFuse macro
+       are free, so the loader must need every word it reads whatever the
+       parser reports.
+     - Every read of a walk is the next header while the walk goes on, or the
+       next record word of a block with its done bit whose words received so
+       far leave the next slot mask unknown (``read_needed``). No word is
+       therefore read behind a zero slot mask or the end of a block, after a
+       zero or bad header, after the one block of the walk behind a burn, or
+       past word 255. The reference (``enf_fuse_walk_monitor``) follows the
+       masks at absolute stream positions in the last two words received.
+       After a record with bad parity the specification lets the loader read
+       the rest of the block, and the rule is stricter there. The solver time
+       grows about threefold with every cycle past ten, so the check is
+       bounded. 13 cycles hold a walk start, a header and ten record words at
+       the shortest answer of the free macro.
      - ``enf_repair_dist_load_checker``
 
 The fuse-load set is proved at eight nodes, because ``abc pdr`` had not

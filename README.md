@@ -292,10 +292,6 @@ inverted; that was not repeated on this netlist.
   and the 4,096-cycle budget, which leaves 768 cycles for the parse and the control-ring tail.
   `top_fuse_end` polls `FUSE_STATUS` around the end of loads whose blocks end at a slot mask of
   zero or with fewer than 16 bits left.
-- The fuse loader reads up to two eFuse words behind the word that holds a block's zero slot
-  mask, which the specification says are not read (word 19 of a block whose mask ends in word
-  18, at a read latency of 5). The merges, the end of the load and `FUSE_STATUS` are not affected. The
-  test that counts the reads (`top_fuse_end_reads`) fails and is listed as known in the suite.
 - At a node past node 11 the reference model holds an MBIST stop until its scheduler model has
   decided the grants of the stop cycle, at most as many cycles as the node number, and leaves
   the session's page 4 words, status bits, unrepairable flags and interrupt events open until
