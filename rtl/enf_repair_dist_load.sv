@@ -112,10 +112,10 @@ module enf_repair_dist_load
   // are the top of the previous word, for a mask that straddles two words.
   assign window = {fuse_load_data, tail_q};
   assign first_known = mask_position_q <= LastMaskPosition;
-  assign first_mask = window[mask_position_q[4:0]+:RepairSlots];
+  assign first_mask = RepairSlots'(window >> mask_position_q[4:0]);
   assign second_position = mask_position_q + PositionWidth'(record_length(first_mask));
   assign second_known = first_known && first_mask != '0 && second_position <= LastMaskPosition;
-  assign second_mask = window[second_position[4:0]+:RepairSlots];
+  assign second_mask = RepairSlots'(window >> second_position[4:0]);
   assign records_end = first_known && (first_mask == '0 || (second_known && second_mask == '0));
 
   always_comb begin

@@ -65,7 +65,7 @@ module enf_fuse_walk_monitor
   logic                                       header_read;
   logic                   [  StreamWidth-1:0] received_bits;
   logic                   [  StreamWidth-1:0] block_bits;
-  logic                   [  StreamWidth-1:0] history_index;
+  logic                   [              5:0] history_index;
   logic                   [  RepairSlots-1:0] mask;
 
   // header kinds
@@ -123,8 +123,8 @@ module enf_fuse_walk_monitor
         // a word completes at most two masks, because a record takes at least 24 bits
         for (int unsigned step = 0; step < 2; step++) begin
           if (!ended_d && mask_at_d + StreamWidth'(RepairSlots) <= received_bits) begin
-            history_index = mask_at_d + StreamWidth'(HistoryBits) - received_bits;
-            mask = RepairSlots'(history_d >> history_index[5:0]);
+            history_index = 6'(mask_at_d + StreamWidth'(HistoryBits) - received_bits);
+            mask = RepairSlots'(history_d >> history_index);
             if (block_bits - mask_at_d < StreamWidth'(16) || mask == '0) begin
               ended_d = 1'b1;
               records_end_early = received_d != block_length_q;
