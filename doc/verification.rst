@@ -750,8 +750,9 @@ took 106 s as two jobs (``make -j2 formal``) on an eight-core machine with a
 load of about seven. The longest were the proof of the TAP bridge FIFO (45 s),
 the credit loop at 64 ring stages (37 s) and the cover task of the sink bound
 (21 s). On a heavily loaded machine the TAP bridge FIFO proof has taken about
-three minutes. The bounded check of the fuse-load read rule takes 218 s on its
-own with a load of about eight, and its cover task a few seconds.
+three minutes. The bounded check of the fuse-load read rule took 209 s and
+218 s in two runs on its own on a loaded eight-core machine, and its cover task
+a few seconds.
 
 Yosys reads the RTL through ``read_slang`` and proves immediate assertions
 only. Every harness property ``f_<name>`` is therefore an immediate assertion,

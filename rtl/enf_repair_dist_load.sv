@@ -109,7 +109,8 @@ module enf_repair_dist_load
   // the slot masks are followed through the record words as they arrive, and a word is read only
   // while the words already received leave the next mask unknown. The parser finds the same end
   // a few cycles later, too late to hold back a read issued with the answer. The low window bits
-  // are the top of the previous word, for a mask that straddles two words.
+  // are the top of the previous word, for a mask that straddles two words. A word completes at
+  // most two masks, because a record takes at least 24 bits.
   assign window = {fuse_load_data, tail_q};
   assign first_known = mask_position_q <= LastMaskPosition;
   assign first_mask = RepairSlots'(window >> mask_position_q[4:0]);
