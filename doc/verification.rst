@@ -2098,6 +2098,11 @@ The findings of the design review keep their tests in the review tables.
    * - Unit testbenches
      - ``enf_sync``, ``enf_reset_sync``, ``enf_ram_1r1w``, ``enf_fifo_sync``,
        ingress, node, egress and scan host, each with a random and a long run.
+       The scan-host testbench also commits mode 0 or a refused configuration
+       at points inside and after a capture window, with and without a held
+       shift and behind two queued windows, and checks ``scan_en`` and
+       ``cg_en`` in every cycle against its reference and against levels typed
+       from the table of section Capture (``scan_host_capture_reconfigure``).
      - in make test
    * - Reference model
      - ``model_selftest``.

@@ -308,7 +308,8 @@ module enf_capture_ctrl
     end
   end
 
-  // registered chain controls, a sequence or shift accepted earlier completes under a new configuration
+  // Registered chain controls. A sequence or shift accepted before a commit still completes, but
+  // without a configuration in force only the pulse of a shift raises scan_en.
   assign low_next   = phase_d inside {SEQ_SETTLE, SEQ_PULSE, SEQ_SPACE, SEQ_LOW};
   assign pulse_next = phase_d == SEQ_PULSE;
 
@@ -317,7 +318,7 @@ module enf_capture_ctrl
       scan_en <= 1'b0;
       cg_en   <= 1'b0;
     end else begin
-      scan_en <= (cfg_capture_valid || issue || phase_d != SEQ_IDLE) && !low_next;
+      scan_en <= issue || (cfg_capture_valid && !low_next);
       cg_en   <= pulse_next || issue;
     end
   end

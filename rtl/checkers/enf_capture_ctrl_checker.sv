@@ -107,8 +107,12 @@ module enf_capture_ctrl_checker
   a_capture_pulses :
   assert property ((cg_en && !scan_en) == pulse_expected);
 
+  // scan_en is low in the window and without a configuration in force, except for a shift pulse
   a_scan_enable :
-  assert property (active_q |-> scan_en == !low_expected);
+  assert property (active_q |-> scan_en == (!low_expected && valid_q));
+
+  a_scan_enable_outside :
+  assert property (!active_q |-> scan_en == (valid_q || issue_q));
 
   a_no_shift_in_window :
   assert property (active_q |-> !(cg_en && scan_en));

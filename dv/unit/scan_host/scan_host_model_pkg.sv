@@ -552,7 +552,9 @@ package scan_host_model_pkg;
         low_expected = offset <= last + entry.settle;
         expect_equal(cg_en, pulse_expected, $sformatf("%s cycle %0d capture clock gate", name, cycle
                      ));
-        expect_equal(scan_en, !low_expected, $sformatf(
+        // the sequence keeps its own settings, but its high cycles before X follow the
+        // configuration in force
+        expect_equal(scan_en, !low_expected && config_valid, $sformatf(
                      "%s cycle %0d capture scan enable", name, cycle));
         return;
       end

@@ -37,6 +37,14 @@ module tb_scan_host;
     int unsigned gap;
   } pattern_options_t;
 
+  // chain controls and the hop-register word of one cycle
+  typedef struct {
+    longint cycle;
+    logic [Nodes-1:0] scan_en;
+    logic [Nodes-1:0] cg_en;
+    enf_ring_word_t hop_word;
+  } trace_t;
+
   logic clk;
   logic rst_n;
   logic node_power_on;
@@ -71,6 +79,13 @@ module tb_scan_host;
   int unsigned next_index;
   int unsigned log_overflows;
   int unsigned held_without_overrun;
+
+  // cycles recorded for the checks typed from the capture table
+  trace_t trace[$];
+  bit tracing;
+  int unsigned reconfigure_cases;
+  int unsigned held_pulses_seen;
+  longint unsigned table_checks;
 
   // clock
   initial begin
@@ -149,6 +164,7 @@ module tb_scan_host;
         end
         scan_so[node] <= chains[node].outputs();
       end
+      if (tracing) trace.push_back('{cycle, scan_en, cg_en, driven_last});
     end
     driven_last = driven_now;
     cycle++;
@@ -1124,6 +1140,170 @@ module tb_scan_host;
       check_pages();
     endtask
 
+    // trailer cycles of the recorded packets of one opcode
+    function void trailer_cycles(input enf_opcode_e opcode, output longint cycles[$]);
+      enf_header_t header;
+      bit open = 1'b0;
+      cycles.delete();
+      foreach (trace[index]) begin
+        if (!trace[index].hop_word.valid) continue;
+        if (trace[index].hop_word.kind == KIND_HEADER) begin
+          header = enf_header_t'(trace[index].hop_word.data);
+          open   = 1'b1;
+        end else if (trace[index].hop_word.kind == KIND_TRAILER && open) begin
+          if (header.opcode == opcode) cycles.push_back(trace[index].cycle);
+          open = 1'b0;
+        end
+      end
+    endfunction
+
+    // scan_en and cg_en from the capture table, for captures of one configuration that queue
+    // behind one another, commits with their legality, and a shift held through the last window
+    function logic [1:0] table_enables(input longint cycle, input config_t settings,
+                                       input longint captures[$], input longint commits[$],
+                                       input bit commit_legal[$], input bit held);
+      longint start;
+      longint finish;
+      bit valid;
+      bit window;
+      bit pulse;
+      valid  = 1'b1;
+      window = 1'b0;
+      pulse  = 1'b0;
+      finish = -1;
+      foreach (commits[index]) if (commits[index] < cycle) valid = commit_legal[index];
+      foreach (captures[index]) begin
+        start = captures[index] + 2 > finish ? captures[index] + 2 : finish;
+        if (cycle >= start && cycle <= start + 2 * settings.settle +
+            (settings.pulses - 1) * settings.spacing) begin
+          window = 1'b1;
+        end
+        for (int unsigned number = 0; number < settings.pulses; number++) begin
+          if (cycle == start + settings.settle + number * settings.spacing) pulse = 1'b1;
+        end
+        finish = start + 3 * settings.settle + (settings.pulses - 1) * settings.spacing + 1;
+      end
+      if (held && cycle == finish) return 2'b11;
+      if (window) return {1'b0, pulse};
+      return {valid, 1'b0};
+    endfunction
+
+    // A capture under a legal configuration, then a CFG packet of mode 0 or a refused one whose
+    // trailer is offset cycles after the capture trailer, and optionally a legal one again. The
+    // sequence completes with its own settings and scan_en is low from the commit on, apart from
+    // the pulse of a shift held through the window.
+    task reconfigure_case(input int unsigned offset, input int unsigned kind, input bit held,
+                          input int unsigned capture_count, input int unsigned legal_offset);
+      config_t settings;
+      logic [WordWidth-1:0] legal_words[3];
+      word_queue_t payload;
+      longint captures[$];
+      longint commits[$];
+      bit commit_legal[$];
+      int unsigned queued;
+      logic [1:0] expected;
+      logic [1:0] seen;
+
+      restart();
+      make_config(3, 4, 1, 4, 4, 40, 2, 5);
+      send_config();
+      settings = current;
+      legal_words = config_words;
+      queue_idle(2);
+      drain();
+      trace.delete();
+      tracing = 1'b1;
+
+      // words queued after the first capture trailer
+      payload.delete();
+      queue_packet(OP_CAPTURE, DEST_UNICAST, NodeId, payload);
+      queued = 0;
+      for (int unsigned number = 1; number < capture_count; number++) begin
+        queue_idle(1);
+        queue_packet(OP_CAPTURE, DEST_UNICAST, NodeId, payload);
+        queued += 3;
+      end
+      queue_idle(2);
+      queued += 2;
+
+      // first segment of one shift, which waits for the end of the window
+      if (held) begin
+        payload = '{{4'd0, 1'b0, 1'b1, 1'b0, 1'b1, 12'd0, 12'(next_index)}, 32'd0, $urandom()};
+        queue_packet(OP_STREAM, DEST_UNICAST, NodeId, payload);
+        next_index = (next_index + 1) % 4096;
+        queued += 5;
+      end
+
+      if (offset < queued + 5) fail($sformatf("commit offset %0d below %0d", offset, queued + 5));
+      queue_idle(offset - queued - 5);
+      unique case (kind)
+        0: make_config(0, 4, 1, 4, 4, 40, 2, 5);
+        1: make_config(3, 0, 1, 4, 4, 40, 2, 5);
+        default: make_config(3, 4, 1, 4, 4, 40, 0, 5);
+      endcase
+      send_config();
+      commit_legal.push_back(1'b0);
+      if (legal_offset != 0) begin
+        queue_idle(legal_offset - offset - 5);
+        config_words = legal_words;
+        current = decode(config_words);
+        send_config();
+        commit_legal.push_back(1'b1);
+      end
+      wait_quiet();
+      tick(20);
+      tracing = 1'b0;
+
+      trailer_cycles(OP_CAPTURE, captures);
+      trailer_cycles(OP_CFG, commits);
+      expect_equal(captures.size(), capture_count, "capture trailers recorded");
+      expect_equal(commits.size(), commit_legal.size(), "configuration trailers recorded");
+      if (captures.size() != capture_count || commits.size() != commit_legal.size()) return;
+      expect_equal(commits[0] - captures[0], offset, "commit offset from the capture trailer");
+
+      foreach (trace[index]) begin
+        if (trace[index].cycle <= captures[0]) continue;
+        expected =
+            table_enables(trace[index].cycle, settings, captures, commits, commit_legal, held);
+        for (int unsigned node = 0; node < Nodes; node++) begin
+          seen = {trace[index].scan_en[node], trace[index].cg_en[node]};
+          table_checks++;
+          if (seen !== expected) begin
+            fail($sformatf(
+                 "%s cycle T+%0d (commit T+%0d, kind %0d, held %0d): scan_en, cg_en %b, expected %b",
+                 models[node].name,
+                 trace[index].cycle - captures[0],
+                 offset,
+                 kind,
+                 held,
+                 seen,
+                 expected
+                 ));
+          end
+          if (held && expected == 2'b11 && seen == 2'b11 && node == 0) held_pulses_seen++;
+        end
+      end
+      reconfigure_cases++;
+      check_pages();
+    endtask
+
+    task scenario_capture_reconfigure();
+      int unsigned offsets[10] = '{7, 44, 47, 60, 87, 88, 100, 126, 127, 135};
+      int unsigned held_offsets[5] = '{12, 60, 100, 126, 127};
+      int unsigned queued_offsets[3] = '{10, 150, 220};
+      for (int unsigned kind = 0; kind < 3; kind++) reconfigure_case(7, kind, 1'b0, 1, 0);
+      foreach (offsets[index]) reconfigure_case(offsets[index], index % 3, 1'b0, 1, 0);
+      foreach (held_offsets[index]) begin
+        reconfigure_case(held_offsets[index], 0, 1'b1, 1, 0);
+        reconfigure_case(held_offsets[index], 1, 1'b1, 1, 0);
+      end
+      foreach (queued_offsets[index])
+        reconfigure_case(queued_offsets[index], index % 3, 1'b0, 2, 0);
+      reconfigure_case(7, 0, 1'b0, 1, 60);
+      reconfigure_case(7, 1, 1'b0, 1, 100);
+      reconfigure_case(12, 2, 1'b1, 1, 100);
+    endtask
+
     // power and enable, changed on the falling edge so that the next rising edge samples them
     task power(input bit value);
       @(negedge clk);
@@ -1173,6 +1353,10 @@ module tb_scan_host;
     next_index = 0;
     log_overflows = 0;
     held_without_overrun = 0;
+    tracing = 1'b0;
+    reconfigure_cases = 0;
+    held_pulses_seen = 0;
+    table_checks = 0;
     running = 1'b0;
     cycle = 0;
     driven_now = '0;
@@ -1192,71 +1376,85 @@ module tb_scan_host;
     foreach (models[node]) models[node].core_reset();
     running = 1'b1;
 
-    $display("%0d: %s", cycle, "widths");
-    bench.scenario_widths(1);
-    bench.scenario_widths(2);
-    bench.scenario_widths(3);
-    $display("%0d: %s", cycle, "segments");
-    bench.scenario_segments();
-    $display("%0d: %s", cycle, "bad_trailers");
-    bench.scenario_bad_trailers();
-    $display("%0d: %s", cycle, "overrun");
-    bench.scenario_overrun();
-    $display("%0d: %s", cycle, "return_segments");
-    bench.scenario_return_segments();
-    $display("%0d: %s", cycle, "reconfigure");
-    bench.scenario_reconfigure();
-    $display("%0d: %s", cycle, "power");
-    bench.scenario_power();
-    $display("%0d: %s", cycle, "sequence");
-    bench.scenario_sequence();
-    $display("%0d: %s", cycle, "return_unobserved");
-    bench.scenario_return_unobserved();
-    $display("%0d: %s", cycle, "padding");
-    bench.scenario_padding();
-    $display("%0d: %s", cycle, "held_capture");
-    bench.scenario_held_capture();
-    $display("%0d: %s", cycle, "bad_first");
-    bench.scenario_bad_first();
-    $display("%0d: %s", cycle, "waiting");
-    bench.scenario_waiting();
-    $display("%0d: %s", cycle, "settle_held");
-    bench.scenario_settle_held();
-    $display("%0d: %s", cycle, "return_short_gap");
-    bench.scenario_return_short_gap();
-    $display("%0d: %s", cycle, "return_held");
-    bench.scenario_return_held();
-    $display("%0d: %s", cycle, "random");
-    bench.scenario_random(rounds);
-    bench.wait_quiet();
-    foreach (models[node]) models[node].settle_returns(1'b1);
+    // capture windows under a configuration committed after their trailer, alone
+    if ($test$plusargs("capture_reconfigure")) begin
+      bench.scenario_capture_reconfigure();
+      bench.wait_quiet();
+      foreach (models[node]) models[node].settle_returns(1'b1);
+      $display("%0d cases, %0d cycles checked against the capture table, %0d held pulses",
+               reconfigure_cases, table_checks, held_pulses_seen);
+      $display("%0d checks, %0d capture sequences, %0d shift pulses", checks,
+               models[0].capture_sequences, models[0].shift_pulses);
+      if (reconfigure_cases != 29 || table_checks < 8000 || held_pulses_seen != 11) begin
+        fail("capture reconfiguration cases checked too little");
+      end
+    end else begin
+      $display("%0d: %s", cycle, "widths");
+      bench.scenario_widths(1);
+      bench.scenario_widths(2);
+      bench.scenario_widths(3);
+      $display("%0d: %s", cycle, "segments");
+      bench.scenario_segments();
+      $display("%0d: %s", cycle, "bad_trailers");
+      bench.scenario_bad_trailers();
+      $display("%0d: %s", cycle, "overrun");
+      bench.scenario_overrun();
+      $display("%0d: %s", cycle, "return_segments");
+      bench.scenario_return_segments();
+      $display("%0d: %s", cycle, "reconfigure");
+      bench.scenario_reconfigure();
+      $display("%0d: %s", cycle, "power");
+      bench.scenario_power();
+      $display("%0d: %s", cycle, "sequence");
+      bench.scenario_sequence();
+      $display("%0d: %s", cycle, "return_unobserved");
+      bench.scenario_return_unobserved();
+      $display("%0d: %s", cycle, "padding");
+      bench.scenario_padding();
+      $display("%0d: %s", cycle, "held_capture");
+      bench.scenario_held_capture();
+      $display("%0d: %s", cycle, "bad_first");
+      bench.scenario_bad_first();
+      $display("%0d: %s", cycle, "waiting");
+      bench.scenario_waiting();
+      $display("%0d: %s", cycle, "settle_held");
+      bench.scenario_settle_held();
+      $display("%0d: %s", cycle, "return_short_gap");
+      bench.scenario_return_short_gap();
+      $display("%0d: %s", cycle, "return_held");
+      bench.scenario_return_held();
+      $display("%0d: %s", cycle, "random");
+      bench.scenario_random(rounds);
+      bench.wait_quiet();
+      foreach (models[node]) models[node].settle_returns(1'b1);
 
-    foreach (models[node]) begin
-      $display(
-          "%s: %0d shift pulses, %0d captures, %0d overruns, %0d return fields, %0d page words",
-          models[node].name, models[node].shift_pulses, models[node].capture_sequences,
-          models[node].overruns, models[node].return_fields, models[node].page_words);
-      $display("%s: %0d patterns committed, %0d failed, %0d invalid, %0d unobserved",
-               models[node].name, models[node].commits, models[node].failures,
-               models[node].invalid_count, models[node].unobserved_count);
-    end
-    $display("%0d checks, %0d log overflows, %0d waits without overrun", checks, log_overflows,
-             held_without_overrun);
-    foreach (models[node]) begin
-      $display("%s: pulse delays %p, held delays %p, %0d unobserved returns, %0d dropped passes",
-               models[node].name, models[node].pulse_delay, models[node].held_delay,
-               models[node].unobserved_returns, models[node].dropped_passes);
-      $display("%s: %0d return fields of zeros after a held pulse", models[node].name,
-               models[node].zeroed_fields);
-    end
+      foreach (models[node]) begin
+        $display(
+            "%s: %0d shift pulses, %0d captures, %0d overruns, %0d return fields, %0d page words",
+            models[node].name, models[node].shift_pulses, models[node].capture_sequences,
+            models[node].overruns, models[node].return_fields, models[node].page_words);
+        $display("%s: %0d patterns committed, %0d failed, %0d invalid, %0d unobserved",
+                 models[node].name, models[node].commits, models[node].failures,
+                 models[node].invalid_count, models[node].unobserved_count);
+      end
+      $display("%0d checks, %0d log overflows, %0d waits without overrun", checks, log_overflows,
+               held_without_overrun);
+      foreach (models[node]) begin
+        $display("%s: pulse delays %p, held delays %p, %0d unobserved returns, %0d dropped passes",
+                 models[node].name, models[node].pulse_delay, models[node].held_delay,
+                 models[node].unobserved_returns, models[node].dropped_passes);
+        $display("%s: %0d return fields of zeros after a held pulse", models[node].name,
+                 models[node].zeroed_fields);
+      end
 
-    if (models[0].shift_pulses < 500 || models[0].capture_sequences < 50 ||
+      if (models[0].shift_pulses < 500 || models[0].capture_sequences < 50 ||
         models[0].overruns < 1 || models[0].return_fields < 200 || models[1].return_fields < 200 ||
         models[0].page_words < 500 || models[0].commits < 30 || models[0].failures < 5 ||
         log_overflows < 1 || held_without_overrun < 1 || models[0].held_pulses < 10 ||
         models[0].unobserved_returns < 100 || models[0].dropped_passes < 10 ||
         models[0].zeroed_fields < 1) begin
-      fail("scenario counts below their minimum");
+        fail("scenario counts below their minimum");
+      end
     end
     if (errors == 0) begin
       $display("TEST PASSED");
