@@ -1288,8 +1288,8 @@ module tb_scan_host;
     endtask
 
     task scenario_capture_reconfigure();
-      int unsigned offsets[10] = '{7, 44, 47, 60, 87, 88, 100, 126, 127, 135};
-      int unsigned held_offsets[5] = '{12, 60, 100, 126, 127};
+      int unsigned offsets[10] = '{7, 44, 47, 60, 87, 88, 100, 127, 128, 135};
+      int unsigned held_offsets[5] = '{12, 60, 100, 127, 128};
       int unsigned queued_offsets[3] = '{10, 150, 220};
       for (int unsigned kind = 0; kind < 3; kind++) reconfigure_case(7, kind, 1'b0, 1, 0);
       foreach (offsets[index]) reconfigure_case(offsets[index], index % 3, 1'b0, 1, 0);
