@@ -661,7 +661,7 @@ mode does not use are ignored.
 A configuration that fails a check is refused. It is stored all the same and
 reads back on page 0 with ``config_error`` set, and the node neither shifts nor
 captures until a legal configuration commits, except to complete a capture
-sequence or a held shift accepted before the commit (see Capture). Its group
+sequence or a shift accepted before the commit (see Capture). Its group
 membership applies.
 Across the chip the tester must keep every return field clear of every field
 that a node downstream reads, because the nodes do not check this.
@@ -790,8 +790,8 @@ i for a shift is ``scan_so[i]`` before the shift's pulse.
 Each shift is one cycle with ``cg_en`` high, with the stimulus bits on
 ``scan_si`` in that cycle. Outputs for chains from ``chain_count`` up are low.
 ``scan_en`` is low in reset, with mode 0 or a refused configuration (apart from
-the pulse of a held shift accepted before that configuration committed), and in
-the capture window. It is high otherwise.
+the pulse of a shift, held or not, accepted before that configuration
+committed), and in the capture window. It is high otherwise.
 
 Compare mode
 ------------
@@ -844,9 +844,10 @@ sequence starts in cycle C, the latest of T+2, the cycle after the pulse of
 every shift completed before the trailer, and cycle X of the previous capture
 sequence. A shift held through the previous window pulses in that window's
 cycle X (see Shifts), so a capture whose trailer follows the held shift then
-starts one cycle after X. The sequence is exact. A capture sequence and a held
-shift that were accepted before a configuration commits complete with their own
-settings, whatever the new configuration. Only ``scan_en`` follows the
+starts one cycle after X. The sequence is exact. A capture sequence and a
+shift (held, or of a packet whose header met the earlier configuration) that
+were accepted before a configuration commits complete with their own settings,
+whatever the new configuration. Only ``scan_en`` follows the
 configuration in force (see Chain and clock-gate interface).
 
 .. list-table::
