@@ -707,12 +707,30 @@ own, with a reference written from the specification.
        a random mix with resets in mid-traffic, and IR, TAPSTATUS, BYPASS and
        PACKET scans that pause inside the shift or after its last bit and
        return through Exit2.
-     - ``tap_random`` (20 ns TCK) and ``tap_slow`` (73.13 ns TCK)
+     - ``tap_random`` (20 ns TCK) and ``tap_slow`` (73.13 ns TCK), and
+       ``tap_reset_edge`` (200 cases, described below)
    * - ``unit_axis``
      - The AXI4-Stream ingress and egress with their credit loop, with a
        stalled sink, core resets in mid-traffic and a copy built without the
        port.
      - ``axis_random``
+
+In ``tap_reset_edge`` the TAP bench places ``trst_n`` inside the setup window
+of one ``tck`` edge of a PACKET word, chosen at random from the last shift
+edge, the edge into Update-DR, the edge out of it and the edge after. A
+simulator resolves such an edge one way for every flop, so the bench runs a
+second bridge on the same inputs whose ``trst_n`` falls just after the edge,
+while that of the bridge under test falls just before it. Each flop of the
+FIFO write side (the push request, both write pointers, the ready flop and
+the entries) then takes, bit by bit, the value of one bridge or the other:
+all of the first, all of the second, or a random mix. Every case starts both
+bridges from a core reset and a TCK reset, pushes up to 15 earlier words with
+the ingress ready, partly ready or held off, and sends one to three new words
+after the reset. The test fails when a word other than the new ones reaches
+the ingress after the abort, when a word taken before the abort is out of
+order, or when TAPSTATUS does not read a level of 0 after the reset and the
+number of new words once they are written. The bound FIFO checker keeps its
+own copy of each pushed word, and the bench tears that copy with the entry.
 
 Formal proofs
 =============

@@ -25,11 +25,13 @@ module enf_tap_bridge
   logic                                       tdo_data_serial;
   logic               [          IrWidth-1:0] ctrl_data_instruction;
   enf_tap_dr_strobe_t                         ctrl_data_strobe;
+  logic                                       ctrl_data_update_next;
   logic                                       ctrl_logic_reset_q;
 
   logic                                       fifo_data_ready;
   logic               [TapFifoCountWidth-1:0] fifo_data_count;
-  logic                                       data_fifo_push;
+  logic                                       data_fifo_push_next;
+  logic                                       data_fifo_push_q;
   enf_tap_word_t                              data_fifo_word;
   logic                                       sync_data_core_reset;
   logic                                       sync_data_owner;
@@ -73,6 +75,7 @@ module enf_tap_bridge
       .tdo_en               (tdo_en),
       .ctrl_data_instruction(ctrl_data_instruction),
       .ctrl_data_strobe     (ctrl_data_strobe),
+      .ctrl_data_update_next(ctrl_data_update_next),
       .ctrl_logic_reset_q   (ctrl_logic_reset_q)
   );
 
@@ -82,11 +85,12 @@ module enf_tap_bridge
       .tdi                  (tdi),
       .ctrl_data_instruction(ctrl_data_instruction),
       .ctrl_data_strobe     (ctrl_data_strobe),
+      .ctrl_data_update_next(ctrl_data_update_next),
       .ctrl_logic_reset_q   (ctrl_logic_reset_q),
       .tdo_data_serial      (tdo_data_serial),
       .fifo_data_ready      (fifo_data_ready),
       .fifo_data_count      (fifo_data_count),
-      .data_fifo_push       (data_fifo_push),
+      .data_fifo_push_next  (data_fifo_push_next),
       .data_fifo_word       (data_fifo_word),
       .sync_data_core_reset (sync_data_core_reset),
       .sync_data_owner      (sync_data_owner)
@@ -102,6 +106,18 @@ module enf_tap_bridge
       .sync_out({sync_data_owner, sync_data_core_reset})
   );
 
+  // The push is decoded at the edge into Update-DR and held in a flop of the write side's reset,
+  // because trst_n clears the controller asynchronously and a push decoded from its state could
+  // fall while the pointers capture it. A push whose state meets trst_n still writes its word at
+  // the next edge, in Test-Logic-Reset, and the core side drains it with the rest.
+  always_ff @(posedge tck or negedge write_rst_n) begin
+    if (!write_rst_n) begin
+      data_fifo_push_q <= 1'b0;
+    end else if (data_fifo_push_q != data_fifo_push_next) begin
+      data_fifo_push_q <= data_fifo_push_next;
+    end
+  end
+
   // word fifo
   enf_fifo_async #(
       .DEPTH(TapFifoDepth),
@@ -109,7 +125,7 @@ module enf_tap_bridge
   ) u_fifo (
       .write_clk  (tck),
       .write_rst_n(write_rst_n),
-      .push_valid (data_fifo_push),
+      .push_valid (data_fifo_push_q),
       .push_ready (fifo_data_ready),
       .push_data  (data_fifo_word),
       .write_count(fifo_data_count),

@@ -12,6 +12,7 @@ module enf_tap_ctrl
 
     output logic               [IrWidth-1:0] ctrl_data_instruction,
     output enf_tap_dr_strobe_t               ctrl_data_strobe,
+    output logic                             ctrl_data_update_next,
     output logic                             ctrl_logic_reset_q
 );
 
@@ -118,6 +119,7 @@ module enf_tap_ctrl
   assign ctrl_data_strobe.capture = state_q == TAP_CAPTURE_DR;
   assign ctrl_data_strobe.shift = shift_dr;
   assign ctrl_data_strobe.update = state_q == TAP_UPDATE_DR;
+  assign ctrl_data_update_next = state_d == TAP_UPDATE_DR;
 
   // test data out, on the falling edge
   always_ff @(negedge tck or negedge tck_rst_n) begin

@@ -9,13 +9,14 @@ module enf_tap_data
     // from the controller
     input  logic               [IrWidth-1:0] ctrl_data_instruction,
     input  enf_tap_dr_strobe_t               ctrl_data_strobe,
+    input  logic                             ctrl_data_update_next,
     input  logic                             ctrl_logic_reset_q,
     output logic                             tdo_data_serial,
 
     // fifo write side
     input  logic                                  fifo_data_ready,
     input  logic          [TapFifoCountWidth-1:0] fifo_data_count,
-    output logic                                  data_fifo_push,
+    output logic                                  data_fifo_push_next,
     output enf_tap_word_t                         data_fifo_word,
 
     // core-domain status, synchronized
@@ -27,6 +28,7 @@ module enf_tap_data
 
   logic                                 select_packet;
   logic                                 select_status;
+  logic                                 update_packet;
 
   logic            [   PacketWidth-1:0] packet_shift_q;
   logic            [   PacketWidth-1:0] packet_shift_d;
@@ -70,7 +72,8 @@ module enf_tap_data
   end
 
   // update pushes, and a push that finds the fifo full is dropped
-  assign data_fifo_push = select_packet && ctrl_data_strobe.update;
+  assign update_packet = select_packet && ctrl_data_strobe.update;
+  assign data_fifo_push_next = select_packet && ctrl_data_update_next;
   assign data_fifo_word = enf_tap_word_t'(packet_shift_q);
 
   always_comb begin
@@ -79,7 +82,7 @@ module enf_tap_data
     if (ctrl_logic_reset_q) begin
       dropped_d      = 1'b0;
       dropped_enable = dropped_q;
-    end else if (data_fifo_push && fifo_full) begin
+    end else if (update_packet && fifo_full) begin
       dropped_d      = 1'b1;
       dropped_enable = 1'b1;
     end

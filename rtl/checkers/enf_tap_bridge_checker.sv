@@ -2,21 +2,22 @@ module enf_tap_bridge_checker
   import enf_pkg::*;
   import enf_tap_pkg::*;
 (
-    input logic                                   tck,
-    input logic                                   tck_rst_n,
-    input logic                                   write_rst_n,
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic           [          IrWidth-1:0] ctrl_data_instruction,
-    input logic                                   ctrl_logic_reset_q,
-    input logic                                   data_fifo_push,
-    input logic                                   fifo_data_ready,
-    input logic           [TapFifoCountWidth-1:0] fifo_data_count,
-    input enf_port_word_t                         tap_ingress_word,
-    input logic                                   ingress_tap_ready,
-    input logic                                   tap_ingress_abort,
-    input logic                                   core_tck_reset,
-    input logic                                   drain
+    input logic                                       tck,
+    input logic                                       tck_rst_n,
+    input logic                                       write_rst_n,
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic               [          IrWidth-1:0] ctrl_data_instruction,
+    input logic                                       ctrl_logic_reset_q,
+    input enf_tap_dr_strobe_t                         ctrl_data_strobe,
+    input logic                                       data_fifo_push_q,
+    input logic                                       fifo_data_ready,
+    input logic               [TapFifoCountWidth-1:0] fifo_data_count,
+    input enf_port_word_t                             tap_ingress_word,
+    input logic                                       ingress_tap_ready,
+    input logic                                       tap_ingress_abort,
+    input logic                                       core_tck_reset,
+    input logic                                       drain
 );
 
   logic tck_reset_seen;
@@ -47,12 +48,19 @@ module enf_tap_bridge_checker
 
   a_push_only_packet :
   assert property (@(posedge tck) disable iff (!tck_rst_n || !tck_reset_seen)
-    data_fifo_push |-> ctrl_data_instruction == InstrPacket);
+    data_fifo_push_q |-> ctrl_data_instruction == InstrPacket);
+
+  a_push_in_update :
+  assert property (@(posedge tck) disable iff (!tck_rst_n || !tck_reset_seen)
+    data_fifo_push_q == (ctrl_data_strobe.update && ctrl_data_instruction == InstrPacket) ||
+    !write_rst_n || $past(
+      !write_rst_n
+  ));
 
   // a pushed word is lost only to a full fifo or to a core reset
   a_push_lost_when_full :
   assert property (@(posedge tck) disable iff (!tck_rst_n || !tck_reset_seen)
-    data_fifo_push && !fifo_data_ready && write_rst_n |->
+    data_fifo_push_q && !fifo_data_ready && write_rst_n |->
     32'(fifo_data_count) == TapFifoDepth || $past(
       !write_rst_n
   ));
@@ -103,14 +111,14 @@ module enf_tap_bridge_checker
       core_reset_only_q <= 1'b0;
     end else if (!write_rst_n) begin
       core_reset_only_q <= 1'b1;
-    end else if (data_fifo_push && fifo_data_ready) begin
+    end else if (data_fifo_push_q && fifo_data_ready) begin
       core_reset_only_q <= 1'b0;
     end
   end
 
   c_word_after_core_reset :
   cover property (@(posedge tck) disable iff (!tck_rst_n || !tck_reset_seen)
-    data_fifo_push && fifo_data_ready && write_rst_n && core_reset_only_q);
+    data_fifo_push_q && fifo_data_ready && write_rst_n && core_reset_only_q);
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -124,7 +132,8 @@ bind enf_tap_bridge enf_tap_bridge_checker u_enf_tap_bridge_checker (
     .rst_n                (rst_n),
     .ctrl_data_instruction(ctrl_data_instruction),
     .ctrl_logic_reset_q   (ctrl_logic_reset_q),
-    .data_fifo_push       (data_fifo_push),
+    .ctrl_data_strobe     (ctrl_data_strobe),
+    .data_fifo_push_q     (data_fifo_push_q),
     .fifo_data_ready      (fifo_data_ready),
     .fifo_data_count      (fifo_data_count),
     .tap_ingress_word     (tap_ingress_word),

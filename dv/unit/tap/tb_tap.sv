@@ -4,6 +4,7 @@ module tb_tap;
   localparam realtime CoreHalfPeriod = 1.302ns;
   localparam int unsigned FifoDepth = 8;
   localparam int unsigned ReportLimit = 10;
+  localparam int unsigned PointerWidth = $clog2(FifoDepth) + 1;
 
   // instruction codes, from the specification
   localparam logic [3:0] CodePacket = 4'h2;
@@ -86,6 +87,28 @@ module tb_tap;
   int unsigned           status_reads;
   int unsigned           paused_scans;
 
+  // A twin bridge takes the same inputs, except that at a reset edge its trst_n falls just after
+  // the tck edge while that of the bridge under test falls just before it. Each write-side flop
+  // of the bridge under test then takes, bit by bit, the value of one of the two.
+  logic                  twin_trst_hold;
+  logic                  twin_trst_n;
+  logic                  twin_tdo;
+  logic                  twin_tdo_en;
+  enf_port_word_t        twin_ingress_word;
+  logic                  twin_ingress_abort;
+  bit                    tear_armed;
+  int unsigned           tear_mode;
+  event                  tear_entries;
+  logic           [32:0] late_queue             [$];
+  bit                    tear_watch;
+  int unsigned           tear_abort_base;
+  int unsigned           tear_cases;
+  int unsigned           tear_offset_cases      [4];
+  int unsigned           tear_differed;
+  int unsigned           tear_torn;
+  int unsigned           tear_push_kept;
+  int unsigned           tear_entries_torn;
+
   enf_tap_bridge u_dut (
       .tck              (tck),
       .trst_n           (trst_n),
@@ -98,6 +121,23 @@ module tb_tap;
       .tap_ingress_word (tap_ingress_word),
       .ingress_tap_ready(ingress_tap_ready),
       .tap_ingress_abort(tap_ingress_abort),
+      .ingress_tap_owner(ingress_tap_owner)
+  );
+
+  assign twin_trst_n = trst_n || twin_trst_hold;
+
+  enf_tap_bridge u_twin (
+      .tck              (tck),
+      .trst_n           (twin_trst_n),
+      .tms              (tms),
+      .tdi              (tdi),
+      .tdo              (twin_tdo),
+      .tdo_en           (twin_tdo_en),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tap_ingress_word (twin_ingress_word),
+      .ingress_tap_ready(ingress_tap_ready),
+      .tap_ingress_abort(twin_ingress_abort),
       .ingress_tap_owner(ingress_tap_owner)
   );
 
@@ -130,7 +170,11 @@ module tb_tap;
       words_offered_in_reset++;
     end
     if (rst_n && tap_ingress_word.valid && ingress_tap_ready) begin
-      received_queue.push_back({tap_ingress_word.last, tap_ingress_word.data});
+      if (tear_watch && abort_count != tear_abort_base) begin
+        late_queue.push_back({tap_ingress_word.last, tap_ingress_word.data});
+      end else begin
+        received_queue.push_back({tap_ingress_word.last, tap_ingress_word.data});
+      end
       received_count++;
     end
     if (rst_n && tap_ingress_abort) begin
@@ -168,11 +212,112 @@ module tb_tap;
     model_hold_edges = 2;
   end
 
+  // bit by bit, the value of the bridge under test or that of the twin
+  function automatic logic [63:0] tear_mix(input logic [63:0] own, input logic [63:0] twin);
+    logic [63:0] keep;
+    unique case (tear_mode)
+      0: keep = '1;
+      1: keep = '0;
+      default: keep = {$urandom, $urandom};
+    endcase
+    return (own & keep) | (twin & ~keep);
+  endfunction
+
+  logic        [PointerWidth-1:0] pointer_mix;
+  logic        [PointerWidth-1:0] gray_mix;
+  logic                           ready_mix;
+  logic                           push_mix;
+  logic                           tear_push;
+  int unsigned                    tear_index;
+
+  for (genvar entry = 0; entry < FifoDepth; entry++) begin : g_tear_entry
+    logic [32:0] entry_mix;
+    logic [32:0] own_entry;
+    logic [32:0] twin_entry;
+    always @(tear_entries) begin
+      own_entry  = u_dut.u_fifo.entry_q[entry];
+      twin_entry = u_twin.u_fifo.entry_q[entry];
+      entry_mix  = 33'(tear_mix(64'(own_entry), 64'(twin_entry)));
+      force u_dut.u_fifo.entry_q[entry] = entry_mix;
+
+      // the checker keeps its own copy of a pushed word, which tears with the entry
+      if (tear_push && tear_index == entry) begin
+        u_dut.u_fifo.u_enf_fifo_async_checker.model_queue[$] = entry_mix;
+        if (entry_mix != own_entry && entry_mix != twin_entry) begin
+          tear_entries_torn++;
+        end
+      end
+      #0.05ns;
+      release u_dut.u_fifo.entry_q[entry];
+    end
+  end
+
+  // the write-side flops that captured at the reset edge
+  task automatic tear_write_side();
+    logic [PointerWidth-1:0] own_pointer;
+    logic [PointerWidth-1:0] twin_pointer;
+    logic [PointerWidth-1:0] own_gray;
+    logic [PointerWidth-1:0] twin_gray;
+    bit                      push_apart;
+    own_pointer = u_dut.u_fifo.write_pointer_q;
+    twin_pointer = u_twin.u_fifo.write_pointer_q;
+    own_gray = u_dut.u_fifo.write_gray_q;
+    twin_gray = u_twin.u_fifo.write_gray_q;
+    pointer_mix = PointerWidth'(tear_mix(64'(own_pointer), 64'(twin_pointer)));
+    gray_mix = PointerWidth'(tear_mix(64'(own_gray), 64'(twin_gray)));
+    ready_mix = 1'(tear_mix(64'(u_dut.u_fifo.write_ready_q), 64'(u_twin.u_fifo.write_ready_q)));
+    push_mix = 1'(tear_mix(64'(u_dut.data_fifo_push_q), 64'(u_twin.data_fifo_push_q)));
+    push_apart = u_dut.data_fifo_push_q != u_twin.data_fifo_push_q;
+    if (own_pointer != twin_pointer || own_gray != twin_gray ||
+        u_dut.u_fifo.write_ready_q != u_twin.u_fifo.write_ready_q || push_apart) begin
+      tear_differed++;
+    end
+    if (push_apart && push_mix) begin
+      tear_push_kept++;
+    end
+    if ((pointer_mix != own_pointer && pointer_mix != twin_pointer) ||
+        (gray_mix != own_gray && gray_mix != twin_gray)) begin
+      tear_torn++;
+    end
+    force u_dut.u_fifo.write_pointer_q = pointer_mix;
+    force u_dut.u_fifo.write_gray_q = gray_mix;
+    force u_dut.u_fifo.write_ready_q = ready_mix;
+    force u_dut.data_fifo_push_q = push_mix;
+    ->tear_entries;
+    #0.05ns;
+    release u_dut.u_fifo.write_pointer_q;
+    release u_dut.u_fifo.write_gray_q;
+    release u_dut.u_fifo.write_ready_q;
+    release u_dut.data_fifo_push_q;
+  endtask
+
+  // trst_n of the bridge under test falls just before the rising edge and that of the twin just
+  // after it
+  task automatic tear_edge();
+    if (u_dut.u_fifo.write_pointer_q != u_twin.u_fifo.write_pointer_q ||
+        u_dut.u_fifo.write_gray_q != u_twin.u_fifo.write_gray_q) begin
+      fail("the twin bridge is out of step before the reset edge");
+    end
+    twin_trst_hold = 1'b1;
+    trst_n = 1'b0;
+    #0.05ns;
+    tear_push = u_dut.u_fifo.push_fire;
+    tear_index = int'(u_dut.u_fifo.write_pointer_q) % FifoDepth;
+    tck = 1'b1;
+    #0.05ns;
+    twin_trst_hold = 1'b0;
+    #0.05ns;
+    tear_write_side();
+    #0.3ns;
+    tear_armed = 1'b0;
+  endtask
+
   // one tck period, tdo sampled at the rising edge as a host does
   task automatic drive_tap_cycle(input logic mode, input logic data_in, output logic data_out);
     logic tdo_before;
     logic tdo_en_before;
     bit   shifting;
+    bit   tearing;
     tms = mode;
     tdi = data_in;
     #(tck_half);
@@ -183,9 +328,14 @@ module tb_tap;
       fail($sformatf("tdo_en %b in state %s", tdo_en, model_state.name()));
     end
     data_out = tdo;
-    tck = 1'b1;
-    #0.5ns;
-    if (tap_checks_on && (tdo !== tdo_before || tdo_en !== tdo_en_before)) begin
+    tearing  = tear_armed;
+    if (tearing) begin
+      tear_edge();
+    end else begin
+      tck = 1'b1;
+      #0.5ns;
+    end
+    if (tap_checks_on && !tearing && (tdo !== tdo_before || tdo_en !== tdo_en_before)) begin
       fail("tdo or tdo_en changed on the rising edge of tck");
     end
     if (!trst_n) begin
@@ -752,25 +902,163 @@ module tb_tap;
     expect_all_delivered();
   endtask
 
+  // A packet word whose scan meets trst_n at the edge before the last shift edge (offset 0), at
+  // the edge into update-dr (1), at the edge out of it (2) or at the next edge (3).
+  task automatic push_word_with_reset(input logic [32:0] word, input int unsigned offset);
+    logic    [32:0] data_out;
+    logic           bit_out;
+    pushed_t        entry;
+    enter_idle();
+    if (model_state != SELECT_DR) begin
+      clock_tap(1'b1, 1'b0, bit_out);
+    end
+    clock_tap(1'b0, 1'b0, bit_out);
+    clock_tap(1'b0, 1'b0, bit_out);
+    for (int unsigned index = 0; index < 33; index++) begin
+      tear_armed = index == 32 && offset == 0;
+      clock_tap(index == 32, word[index], bit_out);
+      data_out[index] = bit_out;
+    end
+    tear_armed = offset == 1;
+    clock_tap(1'b1, 1'b0, bit_out);
+    tear_armed = offset == 2;
+    clock_tap(1'b1, 1'b0, bit_out);
+    tear_armed = offset == 3;
+    clock_tap(1'b0, 1'b0, bit_out);
+    if (trst_n || tear_armed) begin
+      fail("the reset edge of a packet word was missed");
+    end
+    entry.word = word;
+    entry.room = data_out[0];
+    pushed_queue.push_back(entry);
+  endtask
+
+  // Words taken by the ingress up to the abort are earlier words in order, and after it only the
+  // words written after the reset arrive, each once.
+  task automatic reset_edge_case();
+    int unsigned old_count;
+    int unsigned new_count;
+    int unsigned offset;
+    int unsigned ready_choice;
+    logic [32:0] new_words[$];
+
+    // both bridges from a core reset and a tck reset, the twin in step again
+    ready_percent = 0;
+    pulse_core_reset($urandom_range(1, 6));
+    pulse_trst();
+    idle_tap(3);
+    repeat (40) @(posedge clk);
+    received_queue.delete();
+    pushed_queue.delete();
+
+    // earlier words, taken by the ingress or still waiting
+    ready_choice = $urandom_range(3);
+    unique case (ready_choice)
+      0, 1: ready_percent = 100;
+      2: ready_percent = $urandom_range(10, 90);
+      default: ready_percent = 0;
+    endcase
+    old_count = ready_percent == 100 ? $urandom_range(0, 2 * FifoDepth - 1) :
+        $urandom_range(0, FifoDepth - 1);
+    load_ir(CodePacket);
+    for (int unsigned index = 0; index < old_count; index++) begin
+      push_word(next_word($urandom_range(3) == 0), 1'b1, 1'b1);
+    end
+
+    // the word that meets the reset
+    offset = $urandom_range(3);
+    tear_mode = $urandom_range(3);
+    tear_offset_cases[offset]++;
+    tear_cases++;
+    tear_abort_base = abort_count;
+    tear_watch = 1'b1;
+    late_queue.delete();
+    push_word_with_reset(next_word($urandom_range(1) == 0), offset);
+    #($urandom_range(5, 60) * 1ns);
+    trst_n = 1'b1;
+    tck_resets++;
+    idle_tap(3);
+    repeat (40) @(posedge clk);
+    if (abort_count != tear_abort_base + 1) begin
+      fail($sformatf("%0d aborts after a reset edge", abort_count - tear_abort_base));
+    end
+    match_received();
+    pushed_queue.delete();
+
+    // new words, counted alone by the level until the ingress takes them
+    ready_percent = 0;
+    check_status("after a reset edge", status_word(0, 0, 1, 0, 0, 0), '1);
+    new_count = $urandom_range(1, 3);
+    load_ir(CodePacket);
+    for (int unsigned index = 0; index < new_count; index++) begin
+      new_words.push_back(next_word(index == new_count - 1));
+      push_word(new_words[$], index != new_count - 1, 1'b1);
+    end
+    pushed_queue.delete();
+    check_status("new words after a reset edge", status_word(0, 0, 0, 0, 0, new_count), '1);
+    ready_percent = 100;
+    repeat (100) @(posedge clk);
+    if (received_queue.size() != 0) begin
+      fail($sformatf("%0d words reached the ingress outside the watch", received_queue.size()));
+      received_queue.delete();
+    end
+    if (late_queue != new_words) begin
+      fail($sformatf(
+           "after a reset edge at offset %0d the ingress took %0d words for %0d",
+           offset,
+           late_queue.size(),
+           new_words.size()
+           ));
+      foreach (late_queue[index]) begin
+        $display("  taken %h", late_queue[index]);
+      end
+    end
+    tear_watch = 1'b0;
+    check_status("drained after a reset edge", status_word(0, 0, 1, 0, 0, 0), '1);
+  endtask
+
+  task automatic phase_reset_edge(input int unsigned cases);
+    ingress_tap_owner = 1'b0;
+    for (int unsigned index = 0; index < cases; index++) begin
+      reset_edge_case();
+    end
+    $display("reset edges: %0d cases, offsets %0d %0d %0d %0d", tear_cases, tear_offset_cases[0],
+             tear_offset_cases[1], tear_offset_cases[2], tear_offset_cases[3]);
+    $display("reset edges: %0d with write-side flops apart, %0d with a pointer torn",
+             tear_differed, tear_torn);
+    $display("reset edges: %0d pushes kept at the edge into update-dr, %0d written words torn",
+             tear_push_kept, tear_entries_torn);
+    if (tear_differed == 0 || tear_offset_cases.min() == '{0}) begin
+      fail("a reset edge case was not reached");
+    end
+  endtask
+
   initial begin
     int unsigned tck_period_ps;
     int unsigned stream_count;
     int unsigned rounds;
+    int unsigned reset_edge_cases;
 
     tck_period_ps = 20000;
-    stream_count  = 200;
-    rounds        = 150;
+    stream_count = 200;
+    rounds = 150;
+    reset_edge_cases = 0;
     void'($value$plusargs("tck_period_ps=%d", tck_period_ps));
     void'($value$plusargs("stream_words=%d", stream_count));
     void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("reset_edge_cases=%d", reset_edge_cases));
     tck_half = tck_period_ps * 0.5ps;
-    cycle_limit = (stream_count + rounds * 12 + 200) * 40 * (tck_period_ps / 2604 + 1) + 200000;
+    cycle_limit = (stream_count + rounds * 12 + reset_edge_cases * 30 + 200) * 40 *
+        (tck_period_ps / 2604 + 1) + 200000;
 
     errors = 0;
     cycles = 0;
     sequence_number = $urandom;
     ready_percent = 0;
     ingress_tap_owner = 1'b0;
+    twin_trst_hold = 1'b0;
+    tear_armed = 1'b0;
+    tear_watch = 1'b0;
     tck = 1'b0;
     tms = 1'b1;
     tdi = 1'b0;
@@ -796,15 +1084,19 @@ module tb_tap;
     // the first tms after trst_n counts from the third edge
     idle_tap(1);
     phase_basics();
-    phase_stream(stream_count);
-    phase_full();
-    phase_owner();
-    phase_tck_reset(1'b1);
-    phase_tck_reset(1'b0);
-    phase_tck_reset(1'b0, 1'b1);
-    phase_core_reset();
-    phase_random(rounds);
-    phase_pause(40);
+    if (reset_edge_cases != 0) begin
+      phase_reset_edge(reset_edge_cases);
+    end else begin
+      phase_stream(stream_count);
+      phase_full();
+      phase_owner();
+      phase_tck_reset(1'b1);
+      phase_tck_reset(1'b0);
+      phase_tck_reset(1'b0, 1'b1);
+      phase_core_reset();
+      phase_random(rounds);
+      phase_pause(40);
+    end
 
     if (words_offered_in_reset != 0) begin
       fail($sformatf("%0d words offered in core reset", words_offered_in_reset));
@@ -813,7 +1105,8 @@ module tb_tap;
              matched_count, skipped_count, streamed_count, room_zero_count);
     $display("resets: %0d trst, %0d tms, %0d core; %0d aborts, %0d status reads, %0d paused scans",
              tck_resets, tms_resets, core_resets, abort_count, status_reads, paused_scans);
-    if (matched_count == 0 || skipped_count == 0 || abort_count == 0) begin
+    if (matched_count == 0 || (skipped_count == 0 && reset_edge_cases == 0) || abort_count == 0)
+    begin
       fail("a case was not reached");
     end
     if (errors == 0) begin
