@@ -88,24 +88,31 @@ if {$tap_present} {
   # the head sits under u_head in enf_top and is the top of its own layout
   set head [expr {[llength [get_cells -quiet u_head.u_tap_bridge.*]] ? "u_head." : ""}]
   set tap_fifo ${head}u_tap_bridge.u_fifo
-  set pointer_sync_inputs [get_cells [list $tap_fifo.u_write_pointer_sync.stage_q* \
-    $tap_fifo.u_read_pointer_sync.stage_q*]]
   set fifo_entries [get_cells $tap_fifo.entry_q*]
-  set flag_sync_inputs [get_cells [list ${head}u_tap_bridge.u_status_sync.stage_q* \
-    ${head}u_tap_bridge.u_tck_reset_core_sync.stage_q*]]
+
+  # Each exception names the first stage of its synchronizer (capture_q) and the clock that
+  # launches into it, so the paths between the stages of one clock keep their setup and hold
+  # checks.
+  set clk_pointer_capture [get_cells $tap_fifo.u_write_pointer_sync.capture_q*]
+  set tck_pointer_capture [get_cells $tap_fifo.u_read_pointer_sync.capture_q*]
+  set tck_flag_capture [get_cells ${head}u_tap_bridge.u_status_sync.capture_q*]
+  set clk_flag_capture [get_cells ${head}u_tap_bridge.u_tck_reset_core_sync.capture_q*]
 
   # the gray pointer bits are held to the smaller period so that two successive steps of a pointer
   # cannot pass each other on the way to its synchronizer. A fifo word gets the same bound, because
   # its read waits for the pointer that follows it. OpenSTA has no -datapath_only, so the hold check
   # between the two clocks is removed by a false path of its own.
-  set_max_delay -ignore_clock_latency $crossing_delay -to $pointer_sync_inputs
+  set_max_delay -ignore_clock_latency $crossing_delay -from [get_clocks tck] -to $clk_pointer_capture
+  set_max_delay -ignore_clock_latency $crossing_delay -from [get_clocks clk] -to $tck_pointer_capture
   set_max_delay -ignore_clock_latency $crossing_delay -from $fifo_entries -to [get_clocks clk]
-  set_false_path -hold -to $pointer_sync_inputs
+  set_false_path -hold -from [get_clocks tck] -to $clk_pointer_capture
+  set_false_path -hold -from [get_clocks clk] -to $tck_pointer_capture
   set_false_path -hold -from $fifo_entries -to [get_clocks clk]
 
   # the owner, core reset and tap reset flags are independent single bits, each read only after its
   # synchronizer, so their delay is not bounded
-  set_false_path -to $flag_sync_inputs
+  set_false_path -from [get_clocks clk] -to $tck_flag_capture
+  set_false_path -from [get_clocks tck] -to $clk_flag_capture
 
   # the core reset resets the tck-side synchronizer of the fifo write side asynchronously and is
   # released through its stages, so the recovery and removal checks from clk are not timed
