@@ -2,22 +2,22 @@ module enf_tap_bridge_checker
   import enf_pkg::*;
   import enf_tap_pkg::*;
 (
-    input logic                                       tck,
-    input logic                                       tck_rst_n,
-    input logic                                       write_rst_n,
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic               [          IrWidth-1:0] ctrl_data_instruction,
-    input logic                                       ctrl_logic_reset_q,
-    input enf_tap_dr_strobe_t                         ctrl_data_strobe,
-    input logic                                       data_fifo_push_q,
-    input logic                                       fifo_data_ready,
-    input logic               [TapFifoCountWidth-1:0] fifo_data_count,
-    input enf_port_word_t                             tap_ingress_word,
-    input logic                                       ingress_tap_ready,
-    input logic                                       tap_ingress_abort,
-    input logic                                       core_tck_reset,
-    input logic                                       drain
+    input logic                                   tck,
+    input logic                                   tck_rst_n,
+    input logic                                   write_rst_n,
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic           [          IrWidth-1:0] ctrl_data_instruction,
+    input logic                                   ctrl_logic_reset_q,
+    input logic                                   ctrl_data_update,
+    input logic                                   data_fifo_push_q,
+    input logic                                   fifo_data_ready,
+    input logic           [TapFifoCountWidth-1:0] fifo_data_count,
+    input enf_port_word_t                         tap_ingress_word,
+    input logic                                   ingress_tap_ready,
+    input logic                                   tap_ingress_abort,
+    input logic                                   core_tck_reset,
+    input logic                                   drain
 );
 
   logic tck_reset_seen;
@@ -52,7 +52,7 @@ module enf_tap_bridge_checker
 
   a_push_in_update :
   assert property (@(posedge tck) disable iff (!tck_rst_n || !tck_reset_seen)
-    data_fifo_push_q == (ctrl_data_strobe.update && ctrl_data_instruction == InstrPacket) ||
+    data_fifo_push_q == (ctrl_data_update && ctrl_data_instruction == InstrPacket) ||
     !write_rst_n || $past(
       !write_rst_n
   ));
@@ -132,7 +132,7 @@ bind enf_tap_bridge enf_tap_bridge_checker u_enf_tap_bridge_checker (
     .rst_n                (rst_n),
     .ctrl_data_instruction(ctrl_data_instruction),
     .ctrl_logic_reset_q   (ctrl_logic_reset_q),
-    .ctrl_data_strobe     (ctrl_data_strobe),
+    .ctrl_data_update     (ctrl_data_strobe.update),
     .data_fifo_push_q     (data_fifo_push_q),
     .fifo_data_ready      (fifo_data_ready),
     .fifo_data_count      (fifo_data_count),
