@@ -2916,6 +2916,8 @@ Test-Logic-Reset with BYPASS selected, empties the FIFO and clears the
 word-dropped bit. A TAP bridge packet in flight on the ring is closed with a
 bad trailer (error 9), and the TAP bridge's ownership is released in the next
 cycle without the release time. The core side discards the words of the FIFO.
+A PACKET word whose Update-DR meets the fall of ``trst_n`` may be written or
+not, and when written it is discarded with the others.
 The TAP bridge marks Test-Logic-Reset in a ``tck`` flop, which is set when
 ``trst_n`` falls and at the ``tck`` edge that enters Test-Logic-Reset, and
 cleared at the ``tck`` edge that leaves it. The flag passes two synchronizer
