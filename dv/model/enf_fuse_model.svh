@@ -119,12 +119,15 @@ class enf_fuse_walk;
   int unsigned     merge_reads[$];
   int unsigned     blocks;
   int unsigned     cut_headers;
+  bit              read_required[FuseWords];
+  bit              read_allowed[FuseWords];
 
   // A record whose parity fails is not merged, but its slots may already have gone out while its
   // bits arrived, so they are kept as doubtful rather than predicted either way. The words that
-  // the loader must read are counted apart from those that it may read. A block ends its reads at
-  // the word that holds the last bit of a zero slot mask, or of its last record when fewer than 16
-  // bits remain, and the rest of a block with a failed record may or may not be read.
+  // the loader must read are counted and marked apart from those that it may read. A block ends
+  // its reads at the word that holds the last bit of a zero slot mask, or of its last record when
+  // fewer than 16 bits remain, and the rest of a block with a failed record may or may not be
+  // read.
   function void run(input logic [WordWidth-1:0] words[FuseWords], input int unsigned node_count);
     int unsigned address = 0;
     bit merging = 1'b1;
@@ -139,12 +142,18 @@ class enf_fuse_walk;
     blocks = 0;
     cut_headers = 0;
     end_word = FuseWords;
+    foreach (read_required[i]) begin
+      read_required[i] = 1'b0;
+      read_allowed[i]  = 1'b0;
+    end
     while (address < FuseWords) begin
       enf_fuse_block_header_t header = words[address];
       enf_fuse_header_e kind = enf_fuse_codec::header_kind(address, words[address]);
       words_read++;
       words_read_max++;
       words_walked++;
+      read_required[address] = 1'b1;
+      read_allowed[address] = 1'b1;
       if (kind == FUSE_HEADER_END) begin
         end_word = address;
         return;
@@ -160,7 +169,10 @@ class enf_fuse_walk;
         continue;
       end
       blocks++;
-      if (header.done && !merging) words_read_max += header.length;
+      if (header.done && !merging) begin
+        words_read_max += header.length;
+        for (int unsigned i = 1; i <= header.length; i++) read_allowed[address+i] = 1'b1;
+      end
       if (header.done && merging) words_walked += header.length;
       if (header.done && merging) begin
         bit stream[$];
@@ -246,6 +258,10 @@ class enf_fuse_walk;
         end
         words_read += (needed + WordWidth - 1) / WordWidth;
         words_read_max += tail_open ? header.length : (needed + WordWidth - 1) / WordWidth;
+        for (int unsigned i = 1; i <= header.length; i++) begin
+          read_required[address+i] = i <= (needed + WordWidth - 1) / WordWidth;
+          read_allowed[address+i]  = tail_open || read_required[address+i];
+        end
       end
       address += 1 + header.length;
     end
@@ -454,6 +470,8 @@ class enf_fuse_model;
   int unsigned     last_load_reads_min;
   int unsigned     last_load_words_walked;
   int unsigned     last_load_merges;
+  bit              last_load_required[FuseWords];
+  bit              last_load_allowed[FuseWords];
   longint          load_min_cycles;
   longint          load_max_cycles;
   int unsigned     blocks_burned;
@@ -616,6 +634,8 @@ class enf_fuse_model;
     last_load_reads_min = walk.words_read;
     last_load_words_walked = walk.words_walked;
     last_load_merges = walk.merges.size();
+    last_load_required = walk.read_required;
+    last_load_allowed = walk.read_allowed;
     load_min_cycles = walk.shortest(read_latency_min, node_count, run_time);
     load_max_cycles = walk.longest(read_latency_max);
     refresh();

@@ -1640,6 +1640,7 @@ class enf_model_world;
       return;
     end
     configure(k, cfg_stage[k], latch - k - 2, "CFG_COMMIT");
+    scan[k].config_commit(latch - 1, config_valid[k]);
   endfunction
 
   // ACTION and STORE_REMOVE, requests in the cycle before the latch
@@ -1730,6 +1731,7 @@ class enf_model_world;
         configure(k, first_words, cycle, $sformatf("%s header %08h", mode_name(ring_header[27:26]),
                                                    ring_header));
         cfg_commit_latch[k] = latch;
+        scan[k].config_commit(latch, config_valid[k]);
       end
       OP_MBIST, OP_REPAIR: begin
         enf_mem_hooks::commit(this, k, latch);

@@ -27,6 +27,16 @@ typedef struct {
   int              spacing;
 } enf_scan_event_t;
 
+// a capture sequence at the chain interface, and the first cycle of a partition reset cutting it
+typedef struct {
+  longint start;
+  longint quiet_end;
+  longint cut;
+  int     settle;
+  int     pulses;
+  int     spacing;
+} enf_scan_span_t;
+
 localparam int DefaultChainLength = 16;
 localparam int ResultSettleCycles = 33;
 
@@ -383,6 +393,12 @@ class enf_scan_node;
   longint event_count;
   bit trace;
 
+  // levels of scan_en and cg_en by cycle
+  longint config_from[$];
+  bit config_on[$];
+  enf_scan_span_t spans[$];
+  longint held_pulses[$];
+
   function new(input int node);
     this.node = node;
     chain = new();
@@ -512,6 +528,10 @@ class enf_scan_node;
     other.capture_end = capture_end;
     other.capture_last_pulse = capture_last_pulse;
     other.late_capture_words = late_capture_words;
+    other.config_from = config_from;
+    other.config_on = config_on;
+    other.spans = spans;
+    other.held_pulses = held_pulses;
     other.events = events;
     other.event_count = event_count;
     return other;
@@ -541,12 +561,72 @@ class enf_scan_node;
   // an unknown part of the capture.
   function void power_cut(input longint reset_cycle);
     if (capture_last_pulse >= reset_cycle) chain.forget();
+    while (config_from.size() != 0 && config_from[config_from.size()-1] >= reset_cycle) begin
+      void'(config_from.pop_back());
+      void'(config_on.pop_back());
+    end
+    config_from.push_back(reset_cycle);
+    config_on.push_back(1'b0);
+    foreach (spans[i]) begin
+      if (spans[i].quiet_end >= reset_cycle && spans[i].cut > reset_cycle) begin
+        spans[i].cut = reset_cycle;
+      end
+    end
+    while (held_pulses.size() != 0 && held_pulses[held_pulses.size()-1] >= reset_cycle) begin
+      void'(held_pulses.pop_back());
+    end
   endfunction
 
   // chains are testbench models, so a reset of the node leaves their contents
   function void take_chain(input enf_scan_node other);
     chain = other.chain.copy();
     event_count = other.event_count;
+  endfunction
+
+  // A configuration that commits with its trailer in the hop register in cycle t is in force from
+  // cycle t+1, and so is the scan_en level that it gives.
+  function void config_commit(input longint cycle, input bit on);
+    config_from.push_back(cycle + 1);
+    config_on.push_back(on);
+  endfunction
+
+  function bit config_on_at(input longint cycle);
+    for (int i = config_from.size() - 1; i >= 0; i--) begin
+      if (config_from[i] <= cycle) return config_on[i];
+    end
+    return 1'b0;
+  endfunction
+
+  // Capture sequences and held shifts that were accepted before a commit run to their end under
+  // their own settings. cg_en is left to the shift checks where shifts may pulse.
+  function void levels_at(input longint cycle, output bit scan_enable, output bit clock_enable,
+                          output bit clock_known);
+    bit on = config_on_at(cycle);
+    clock_known  = 1'b1;
+    clock_enable = 1'b0;
+
+    for (int i = spans.size() - 1; i >= 0; i--) begin
+      longint offset;
+      if (spans[i].start > cycle) continue;
+      if (cycle > spans[i].quiet_end || cycle >= spans[i].cut) break;
+      offset = cycle - spans[i].start - spans[i].settle;
+      scan_enable = 1'b0;
+      clock_enable = offset >= 0 && (spans[i].pulses == 1 ? offset == 0 :
+          offset % spans[i].spacing == 0 && offset / spans[i].spacing < spans[i].pulses);
+      return;
+    end
+
+    foreach (held_pulses[i]) begin
+      if (held_pulses[i] == cycle) begin
+        scan_enable  = 1'b1;
+        clock_enable = 1'b1;
+        clock_known  = !on;
+        return;
+      end
+    end
+
+    scan_enable = on;
+    clock_known = !on;
   endfunction
 
   function void add_event(input enf_scan_event_t scan_event);
@@ -780,6 +860,7 @@ class enf_scan_node;
     if (window_end >= 0 && latch < window_end) begin
       scan_event.earliest = window_end;
       scan_event.latest   = window_end + 2;
+      if (latch >= window_start && latch + 2 < window_end) held_pulses.push_back(window_end);
     end else begin
       scan_event.earliest = latch;
       scan_event.latest   = latch + 2;
@@ -926,6 +1007,7 @@ class enf_scan_node;
 
   function void capture_trailer(input enf_scan_context ctx, input longint latch);
     enf_scan_event_t scan_event;
+    enf_scan_span_t span;
     longint start;
     longint last_pulse;
     if (active) begin
@@ -944,6 +1026,13 @@ class enf_scan_node;
     add_event(scan_event);
     window_start = latch + 1;
     window_end = last_pulse + 2 * settle + 1;
+    span.start = start;
+    span.quiet_end = last_pulse + settle;
+    span.cut = 64'h7fff_ffff_ffff_ffff;
+    span.settle = settle;
+    span.pulses = pulses;
+    span.spacing = spacing;
+    spans.push_back(span);
     window_shift_held = 1'b0;
     capture_end = window_end;
     capture_last_pulse = last_pulse;

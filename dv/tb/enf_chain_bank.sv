@@ -87,6 +87,15 @@ module enf_chain_bank
         end
       end
     end
+    if (level_recording) begin
+      for (int node = 0; node < NODE_COUNT; node++) begin
+        enf_scan_level_t level;
+        level.cycle = longint'(enf_tb_pkg::cycle_count);
+        level.scan_enable = shift[node];
+        level.clock_enable = pulse[node];
+        levels[node].push_back(level);
+      end
+    end
     previous_scan_en <= shift;
   end
 

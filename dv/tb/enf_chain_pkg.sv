@@ -65,6 +65,16 @@ package enf_chain_pkg;
   bit scan_recording;
   enf_scan_seen_t seen[MaxNodeCount][$];
 
+  // scan_en and cg_en of every node in every cycle, for the level check
+  typedef struct {
+    longint cycle;
+    bit     scan_enable;
+    bit     clock_enable;
+  } enf_scan_level_t;
+
+  bit level_recording;
+  enf_scan_level_t levels[MaxNodeCount][$];
+
   function automatic void record(input int node, input enf_scan_seen_e kind, input longint cycle,
                                  input logic [ChainCount-1:0] vector, input bit value);
     enf_scan_seen_t entry;

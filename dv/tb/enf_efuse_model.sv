@@ -122,6 +122,7 @@ module enf_efuse_model
           fuse_read_data  <= efuse.words[read_addr];
           read_pending = 1'b0;
           efuse.reads++;
+          efuse.read_addresses.push_back(int'(read_addr));
           if (efuse.trace) begin
             $display("[%0d] efuse: read %0d = %08h", cycle_count, read_addr,
                      efuse.words[read_addr]);

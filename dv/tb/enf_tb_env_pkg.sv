@@ -54,6 +54,7 @@ package enf_tb_env_pkg;
   `include "enf_test_scan_efficiency.svh"
   `include "enf_test_scan_nocompare.svh"
   `include "enf_test_cfg_window.svh"
+  `include "enf_test_scan_en_commit.svh"
   `include "enf_test_regs_base.svh"
   `include "enf_test_regs.svh"
   `include "enf_test_regs_reset.svh"

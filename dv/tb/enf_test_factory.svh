@@ -97,6 +97,10 @@ function automatic enf_test enf_test_factory(input string name, input enf_env en
       enf_test_scan_efficiency efficiency = new(env);
       return efficiency;
     end
+    "top_scan_en_commit": begin
+      enf_test_scan_en_commit scan_en_commit = new(env);
+      return scan_en_commit;
+    end
     "top_scan_return_only": begin
       enf_test_scan_nocompare scan_return_only = new(env);
       return scan_return_only;

@@ -183,6 +183,13 @@ typedef struct {
   int chain;
 } enf_scan_fail_t;
 
+// cycles in a row in which scan_en or cg_en of a node differed from the model
+typedef struct {
+  longint first;
+  longint last;
+  bit     seen;
+} enf_scan_level_run_t;
+
 // what one node has seen of the scan checker so far
 class enf_scan_watch;
   longint next_number;
@@ -194,6 +201,11 @@ virtual class enf_test_scan_base extends enf_test;
   int unsigned interface_errors;
   longint unsigned shifts_matched;
   longint unsigned captures_matched;
+  bit check_levels;
+  int unsigned level_errors;
+  int unsigned level_runs;
+  longint unsigned levels_checked;
+  enf_scan_level_run_t level_runs_open[MaxNodeCount][2];
   int unsigned check_period;
   bit horizon_free;
   longint payload_words;
@@ -210,6 +222,7 @@ virtual class enf_test_scan_base extends enf_test;
     watches = new[env.node_count];
     foreach (watches[k]) watches[k] = new();
     check_period = 1;
+    foreach (level_runs_open[k, signal]) level_runs_open[k][signal].first = -1;
   endfunction
 
   // chain models and scan interface recording
@@ -682,7 +695,14 @@ virtual class enf_test_scan_base extends enf_test;
     int pulses_due = 0;
     bit fell = 1'b0;
     bit rose = 1'b0;
+    bit fall_due;
+    bit rise_due;
+    enf_scan_node scan = env.model.worlds[0].scan[node];
     if (!final_pass && now <= rise + 1) return 1'b0;
+
+    // a configuration that committed since the CAPTURE may hold scan_en low around the sequence
+    fall_due = scan.config_on_at(start - 1);
+    rise_due = scan.config_on_at(rise);
 
     // a power-off ends the sequence with the partition outputs low
     cut = power_cut(node, scan_event.trailer, rise);
@@ -714,8 +734,10 @@ virtual class enf_test_scan_base extends enf_test;
       enf_chain_pkg::enf_scan_seen_t seen = enf_chain_pkg::seen[node].pop_front();
       case (seen.kind)
         enf_chain_pkg::SEEN_ENABLE: begin
-          if (!seen.value && seen.cycle == start && !fell && start < cut) fell = 1'b1;
-          else if (seen.value && seen.cycle == rise && fell && rise < cut) rose = 1'b1;
+          if (!seen.value && seen.cycle == start && !fell && start < cut && fall_due) fell = 1'b1;
+          else if (seen.value && seen.cycle == rise && (fell || !fall_due) && rise < cut &&
+                   rise_due)
+            rose = 1'b1;
           else
             interface_error(node, $sformatf(
                             "scan_en %0b in cycle %0d inside the capture sequence starting in cycle %0d",
@@ -745,7 +767,8 @@ virtual class enf_test_scan_base extends enf_test;
         end
       endcase
     end
-    if (fell != (start < cut) || rose != (rise < cut) || pulses_seen != pulses_due) begin
+    if (fell != (start < cut && fall_due) || rose != (rise < cut && rise_due) ||
+        pulses_seen != pulses_due) begin
       interface_error(node, $sformatf(
                       "capture from cycle %0d: scan_en fell %0b rose %0b in cycle %0d, %0d of %0d pulses%s",
                       start,
@@ -845,16 +868,74 @@ virtual class enf_test_scan_base extends enf_test;
     end
   endfunction
 
+  // scan_en and cg_en of every node in every cycle that the model has settled, with each run of
+  // mismatching cycles reported once
+  function void close_level_run(input int node, input int signal);
+    enf_scan_level_run_t run = level_runs_open[node][signal];
+    if (run.first < 0) return;
+    level_runs++;
+    interface_error(node, $sformatf(
+                    "%s %0b in cycles %0d to %0d, expected %0b",
+                    signal == 0 ? "scan_en" : "cg_en",
+                    run.seen,
+                    run.first,
+                    run.last,
+                    !run.seen
+                    ));
+    level_runs_open[node][signal].first = -1;
+  endfunction
+
+  function void check_node_levels(input int node, input bit final_pass);
+    enf_scan_node scan = env.model.worlds[0].scan[node];
+    while (enf_chain_pkg::levels[node].size() != 0) begin
+      enf_chain_pkg::enf_scan_level_t level = enf_chain_pkg::levels[node][0];
+      bit scan_enable;
+      bit clock_enable;
+      bit clock_known;
+      bit bad[2];
+      bit seen[2];
+      if (!final_pass && level.cycle + 4 >= env.model.next_cycle + node + 2) break;
+      void'(enf_chain_pkg::levels[node].pop_front());
+      scan.levels_at(level.cycle, scan_enable, clock_enable, clock_known);
+      levels_checked++;
+      seen = '{level.scan_enable, level.clock_enable};
+      bad  = '{level.scan_enable != scan_enable, clock_known && level.clock_enable != clock_enable};
+      for (int signal = 0; signal < 2; signal++) begin
+        enf_scan_level_run_t run = level_runs_open[node][signal];
+        if (run.first >= 0 && (!bad[signal] || run.last + 1 != level.cycle ||
+                               run.seen != seen[signal])) begin
+          close_level_run(node, signal);
+        end
+        if (!bad[signal]) continue;
+        level_errors++;
+        if (level_runs_open[node][signal].first < 0) begin
+          level_runs_open[node][signal].first = level.cycle;
+          level_runs_open[node][signal].seen  = seen[signal];
+        end
+        level_runs_open[node][signal].last = level.cycle;
+      end
+    end
+    if (final_pass) for (int signal = 0; signal < 2; signal++) close_level_run(node, signal);
+  endfunction
+
+  function void check_all_levels(input bit final_pass);
+    for (int node = 0; node < int'(env.node_count); node++) check_node_levels(node, final_pass);
+  endfunction
+
   task watch_interface();
     forever begin
       repeat (check_period) @(negedge env.vif.clk);
       #3;
-      if (env.model.worlds.size() != 0) check_interface(1'b0);
+      if (env.model.worlds.size() != 0) begin
+        check_interface(1'b0);
+        if (check_levels) check_all_levels(1'b0);
+      end
     end
   endtask
 
   task start_scan();
-    enf_chain_pkg::scan_recording = 1'b1;
+    enf_chain_pkg::scan_recording  = 1'b1;
+    enf_chain_pkg::level_recording = check_levels;
     fork
       watch_interface();
     join_none
@@ -865,10 +946,20 @@ virtual class enf_test_scan_base extends enf_test;
     env.settle();
     horizon_free = 1'b1;
     check_interface(1'b1);
+    if (check_levels) check_all_levels(1'b1);
     horizon_free = 1'b0;
     check(env.model.ctx.scan.model_errors == 0, $sformatf(
           "the scan model met %0d cases it cannot predict", env.model.ctx.scan.model_errors));
     check(shifts_matched != 0, "the scan checker matched no shift");
+    if (check_levels) begin
+      check(levels_checked != 0, "the level check compared no cycle");
+      note($sformatf(
+           "scan_en and cg_en: %0d node cycles compared, %0d mismatching in %0d runs",
+           levels_checked,
+           level_errors,
+           level_runs
+           ));
+    end
     note($sformatf(
          "scan interface: %0d shifts and %0d captures matched, %0d errors",
          shifts_matched,
