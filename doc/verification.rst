@@ -308,7 +308,12 @@ of every directed test, the testbench reads page 0 of every node through
 unicast STATUS frames, a broadcast summary frame and the controller frame. The
 scan tests read the further pages they need and check the scan interface of
 every node (``scan_si`` per shift, capture pulses and scan enable) against the
-order of shifts and captures in the model. A capture sequence that a power-off
+order of shifts and captures in the model. A test can also compare ``scan_en``
+and ``cg_en`` of every node in every cycle with the level that the model
+derives from the configuration in force, the capture sequences and the held
+shifts. The model takes a configuration as in force from the cycle after its
+trailer is in the hop register, and leaves ``cg_en`` to the shift check in
+cycles where a shift may pulse. A capture sequence that a power-off
 cuts must stop at the first cycle of the partition reset, and when a pulse is
 cut the model takes the chain contents as unknown.
 
@@ -1906,6 +1911,18 @@ The findings of the design review keep their tests in the review tables.
    * - Stream inside the capture window
      - ``top_scan_overrun``.
      - in make test
+   * - Configuration committed around a capture sequence
+     - ``top_scan_en_commit`` loads buffer chains at one node (width 4, four
+       chains, ``div`` 1), sends a CAPTURE and then a CFG with mode 0, a
+       refused configuration (one of six refusals) or a legal one, and
+       compares ``scan_en`` and ``cg_en`` of every node in every cycle. The
+       fixed cases commit at T+7 for S of 40, two pulses and a spacing of 5
+       at nodes 0, 4 and 7, behind a held shift, before a second capture
+       sequence and after X. Forty random cases on each seed place the
+       commit before the sequence (behind a second CAPTURE), inside it,
+       between L+S and X, or after X.
+     - in make test, known (``scan_en`` stays high up to X-1 after the
+       commit)
    * - Return mode in a build without compare
      - ``nocompare_scan_return``.
      - in make test
@@ -1980,8 +1997,19 @@ The findings of the design review keep their tests in the review tables.
        model's window and no earlier than the last merge answer, which the
        changes of ``mem_repair`` give, and at that answer when the last eFuse
        answer came four or more cycles before it. ``top_fuse_end_reads`` runs
-       the same loads and fails when a word behind the end of a block's
-       records is read.
+       the same loads and compares the address of every read with the words
+       that the model's walk must and may read, so it fails when a word
+       behind the end of a block's records is read, when a due word is not
+       read, or when the reads leave address order. ``top_fuse_end_random``
+       and the two ``top_fuse_end_random_reads`` rows run 32 random images
+       each, at every read latency from 1 to 12, with the first block's
+       records ending at every bit of a word, a zero slot mask followed by
+       up to 60 words or fewer than 16 bits left, cut headers, blocks without
+       the done bit, records of absent nodes, and arrays that end at a zero
+       header, at word 255 behind a zero mask, or with records that fill word
+       255 to its last bit. ``top_fuse_end_full`` boots at a read latency of
+       12 over records that fill the array from words 1, 65 and 161 and checks
+       every read address.
      - in make test
    * - Memory test, burn and boot
      - ``top_fuse_flow`` runs two insertions on every node. Each runs March

@@ -294,8 +294,15 @@ inverted; that was not repeated on this netlist.
   zero or with fewer than 16 bits left.
 - The fuse loader reads up to two eFuse words behind the word that holds a block's zero slot
   mask, which the specification says are not read (word 19 of a block whose mask ends in word
-  18, at a read latency of 5). The merges, the end of the load and `FUSE_STATUS` are not affected. The
-  test that counts the reads (`top_fuse_end_reads`) fails and is listed as known in the suite.
+  18, at a read latency of 5). The merges, the end of the load and `FUSE_STATUS` are not
+  affected. The tests that check the read addresses (`top_fuse_end_reads`,
+  `top_fuse_end_random_reads` and `top_fuse_end_random_reads23`) fail and are listed as known in
+  the suite.
+- After a CFG packet with mode 0 or a refused configuration commits while a capture sequence
+  runs, `scan_en` goes high in cycle L+S+1 (or the cycle after the commit, when that is later)
+  and stays high up to cycle X-1, where it must stay low. The capture pulses and a held shift
+  still come as the specification gives. `top_scan_en_commit` and `top_scan_en_commit_seed2`
+  fail and are listed as known in the suite.
 - At a node past node 11 the reference model holds an MBIST stop until its scheduler model has
   decided the grants of the stop cycle, at most as many cycles as the node number, and leaves
   the session's page 4 words, status bits, unrepairable flags and interrupt events open until
