@@ -700,6 +700,10 @@ virtual class enf_test_scan_base extends enf_test;
     enf_scan_node scan = env.model.worlds[0].scan[node];
     if (!final_pass && now <= rise + 1) return 1'b0;
 
+    // Wait until the model has taken every word that reaches the node by the rise. The model lags
+    // the design, and a commit just before the rise is unknown to it until then.
+    if (!final_pass && rise + 4 >= env.model.next_cycle + node + 2) return 1'b0;
+
     // a configuration that committed since the CAPTURE may hold scan_en low around the sequence
     fall_due = scan.config_on_at(start - 1);
     rise_due = scan.config_on_at(rise);
