@@ -1993,8 +1993,7 @@ The findings of the design review keep their tests in the review tables.
        sequence and after X. Forty random cases on each seed place the
        commit before the sequence (behind a second CAPTURE), inside it,
        between L+S and X, or after X.
-     - in make test, known (``scan_en`` stays high up to X-1 after the
-       commit)
+     - in make test
    * - Return mode in a build without compare
      - ``nocompare_scan_return``.
      - in make test

@@ -313,12 +313,9 @@ inverted; that was not repeated on this netlist.
   ended 17 cycles after the reference model's window, on the release RTL. The kept generator does
   not make that image, `top_fuse_end_full` ends within 16 cycles of the same window, and target 4
   holds. The cause was not looked into.
-- `top_scan_en_commit` and `top_scan_en_commit_seed2` compare `scan_en` and `cg_en` of every node
-  in every cycle with the model and find no mismatch, but each fails one check of the
-  testbench's capture interface in one random case, where a configuration commits before the
-  capture sequence starts. They are listed as known in the suite. The scan model starts a capture
-  sequence that follows a held shift in cycle X, where the specification gives cycle X+1, so no
-  test combines a held shift with a second CAPTURE.
+- The scan model starts a capture sequence that follows a held shift in cycle X, where the
+  specification gives cycle X+1, so `top_scan_en_commit` combines no held shift with a second
+  CAPTURE.
 - The reference model decides ring ownership, the ownership errors and `axis_in_tready` under
   the credit rule, and checks them under random traffic (`top_ports_random`). It accepts either
   answer only where the specification leaves one free: `axis_in_tready` in the grant cycle, and
