@@ -171,8 +171,9 @@ that model in every ring position, at the slow corner with `syn/enf_top.sdc` (`c
 into the read register, are held to a maximum delay of one core period, the smaller of the two,
 with no hold check between the clocks. The flags that cross through single-bit synchronizers are
 false paths, and so is the core reset into the `tck`-side reset synchronizer of the FIFO's write
-side, which it clears asynchronously. Any other path between `clk` and `tck` is timed as a
-synchronous one. The step fails on a timer warning other than the library's own, a clock without
+side, which it clears asynchronously. Each of these exceptions runs from the launching clock to
+the first stage of its synchronizer only, so the paths between the stages are timed. Any other
+path between `clk` and `tck` is timed as a synchronous one. The step fails on a timer warning other than the library's own, a clock without
 a timed path, an unclocked register, a combinational loop, or a failing endpoint in a clock or
 among the TAP crossings. On this release's RTL it took 11 minutes and printed:
 
@@ -185,8 +186,10 @@ among the TAP crossings. On this release's RTL it took 11 minutes and printed:
 | `tck`, worst setup slack | +5,911 ps, no failing endpoint |
 | TAP crossings, worst slack against the maximum delay | +2,271 ps (a FIFO word into the read register), 41 endpoints, none failing |
 
-The total negative slack of every clock is zero. Hold timing is checked in layout, not in
-synthesis.
+The total negative slack of every clock is zero. Hold timing, recovery and removal are checked in
+layout, not in synthesis, because the reset nets are unbuffered before placement. The core reset
+reaches each node only through the node's own reset synchronizer, so no run times it from the
+head to the nodes.
 
 ### Layout
 
@@ -201,7 +204,11 @@ lane of four (`enf_bira`) and the result store with the status pages and repair 
 (`enf_node_store`). `make pnr PIECES="scan mbist"` runs a subset. Every piece takes `clk` at
 384 MHz and `tck` at 50 MHz, and every port a maximum delay of 520 ps and a minimum of 50 ps
 against a clock whose latency is the piece's own clock insertion delay at that corner, because
-the registers on the other side of a port sit on the same balanced clock tree. Placement is
+the registers on the other side of a port sit on the same balanced clock tree. The reset ports
+of the partition pieces (`rst_n` of the memory test and BIRA, `partition_rst_n` of the scan host
+and result store) take the same budgets, and recovery and removal are checked at every flop
+that they reach. Only the raw resets into their synchronizers (`rst_n` of the head and of the
+always-on part, `trst_n`) and `node_power_on` into its synchronizer are false paths. Placement is
 timing- and routability-driven, and timing is repaired after the clock tree and after global
 route, with a hold margin of 20 ps. Pieces with many ports for their cells get a larger core
 (`syn/config.mk` gives each utilization with its reason).
