@@ -117,12 +117,15 @@ which PyPI does not serve for Python 3.11 here, so the nearest served version is
 | --- | --- | --- | --- |
 | 1. Ingress to node k | exactly k+3 cycles | k+3 for every k from 0 to 63, with 0 and 8 nodes bypassed | `make test` (`top_latency`) |
 | 1. STATUS packet to egress | within 70 cycles | 68 cycles, with 0 and 8 nodes bypassed | `make test` (`top_latency`) |
-| 2. Scan payload fraction over 200 patterns | at least 95% | 99.84% (2,469,888 of 2,473,892 words) for the example configuration with compare on, at eight nodes | `make targets` (`top_efficiency_small`) |
+| 2. Scan payload fraction over 200 patterns | at least 95% | 99.84% (2,469,888 of 2,473,892 words) for the example configuration with compare on, at 64 nodes and at eight nodes | `make targets` (`top_efficiency`, `top_efficiency_small`) |
 | 3. BIRA repair rate | at least 99% of 10,000 maps | 10,000 of 10,000 maps (100.00%), and 2,000 of 2,000 maps with a failing applied spare, against two exhaustive allocators | `make test` (`bira_target3`) |
 | 4. Repair load | within 4,096 cycles | 3,509 cycles for a full array of 652 merges at 64 nodes in the top-level testbench (`FUSE_LOAD_CYCLES` reads 3,567); 3,568 cycles to the last merge returning at the 12-cycle read latency in the fuse testbench | `make test` (`top_fuse_target4`, `fuse_target4`) |
 
 Targets 1, 3 and 4 are printed by every `make test`, and the figures above are those of the CI
-runs below. Target 2 was measured again on this release's RTL with the same result. The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and with the
+runs below. Target 2 was measured at 64 nodes on the RTL of release 1.0 (commit 86d206d), in
+69 minutes, with 12,800 captures and 19,759,104 shifts matched and no error, and at eight nodes
+on the same RTL. Neither row was run again after the mends listed below, which change no word
+of a scan run. The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and with the
 sink held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876
 cycles against a stall limit of 1,024 with no abort, at eight nodes (`top_axis_throughput`) and
 at 64 nodes, where 972 words return in 972 cycles with at most 71 words in flight and no credit
@@ -268,8 +271,7 @@ inverted; that was not repeated on this netlist.
   their hold and their routed delay are not checked across pieces.
 - Target 2 is measured by `make targets`, not by `make test`. Its 200 patterns are 2.47 million
   bus cycles, about fifteen minutes at eight nodes and hours at 64, which does not fit the CI
-  time. The 64-node row (`top_efficiency`) took 2.4 hours on an earlier version, which gave
-  99.84 % and the same word counts as the eight-node row, and was not run on this release's RTL.
+  time. The 64-node row (`top_efficiency`) took 69 minutes on the RTL of release 1.0.
   `make test` runs the example configuration at 64 nodes for a few patterns
   (`top_scan_example`) and checks its results, but does not print the payload fraction.
 - The gate-level check runs one test (`top_unicast`) at one node. The bound checkers are left
