@@ -124,8 +124,7 @@ which PyPI does not serve for Python 3.11 here, so the nearest served version is
 Targets 1, 3 and 4 are printed by every `make test`, and the figures above are those of the CI
 runs below. Target 2 was measured at 64 nodes on the RTL of release 1.0 (commit 86d206d), in
 69 minutes, with 12,800 captures and 19,759,104 shifts matched and no error, and at eight nodes
-on the same RTL. Neither row was run again after the mends listed below, which change no word
-of a scan run. The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and with the
+on the same RTL. Neither row was run again on the RTL of this version. The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and with the
 sink held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876
 cycles against a stall limit of 1,024 with no abort, at eight nodes (`top_axis_throughput`) and
 at 64 nodes, where 972 words return in 972 cycles with at most 71 words in flight and no credit
