@@ -1472,6 +1472,16 @@ checker declares.
      - ``c_bad_header``
      - The loader meets a header with a reserved bit or a bad complement.
      - Fuse load, commands, analyze and burn
+   * - ``enf_repair_dist_load_checker``
+     - ``c_records_end_early``
+     - A zero slot mask or a short tail ends a block's records before its
+       last word, so the rest of the block is not read.
+     - Fuse array, read rule
+   * - ``enf_repair_dist_load_checker``
+     - ``c_record_read_at_answer``
+     - A record word is read in the cycle in which the previous record word
+       arrives.
+     - Target 4, pipelined reads
    * - ``enf_repair_dist_burn_checker``
      - ``c_done_bit_pulse``
      - A burn blows the done bit of its block.
