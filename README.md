@@ -177,16 +177,17 @@ side, which it clears asynchronously. Each of these exceptions runs from the lau
 the first stage of its synchronizer only, so the paths between the stages are timed. Any other
 path between `clk` and `tck` is timed as a synchronous one. The step fails on a timer warning other than the library's own, a clock without
 a timed path, an unclocked register, a combinational loop, or a failing endpoint in a clock or
-among the TAP crossings. On this release's RTL it took 11 minutes and printed:
+among the TAP crossings. On the RTL of this version it took 14 minutes, beside a layout run, and
+printed:
 
 | Figure | Value |
 | --- | --- |
-| Cells | 9,158,385 (64 nodes of 142,512, head and tail 37,681) |
-| Area | 1,173,075 um2 (64 nodes of 18,241.4 um2, head and tail 5,628.0 um2) |
-| Node, worst setup slack | +1,192 ps (into the test register of BIRA lane 0), no failing endpoint |
-| `clk`, worst setup slack | +814 ps (into the fuse record parser's buffer), no failing endpoint |
+| Cells | 9,138,505 (64 nodes of 142,190, head and tail 38,409) |
+| Area | 1,170,080 um2 (64 nodes of 18,193.5 um2, head and tail 5,694.8 um2) |
+| Node, worst setup slack | +1,189 ps (into `march_lane_shape` of March lane 0), no failing endpoint |
+| `clk`, worst setup slack | +799 ps (into the eFuse controller's pulse counter), no failing endpoint |
 | `tck`, worst setup slack | +5,911 ps, no failing endpoint |
-| TAP crossings, worst slack against the maximum delay | +2,271 ps (a FIFO word into the read register), 41 endpoints, none failing |
+| TAP crossings, worst slack against the maximum delay | +2,275 ps, 41 endpoints, none failing |
 
 The total negative slack of every clock is zero. Hold timing, recovery and removal are checked in
 layout, not in synthesis, because the reset nets are unbuffered before placement. The core reset
@@ -217,19 +218,20 @@ route, with a hold margin of 20 ps. Pieces with many ports for their cells get a
 
 | Piece | Cells | Area (um2) | Setup WNS/TNS WC (ps) | Hold WNS/TNS WC (ps) | Setup WNS/TNS BC (ps) | Hold WNS/TNS BC (ps) | Nets routed, unrouted | DRC | Run time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| head | 39,677 | 5,901.8 | +368.9 / 0 | +38.9 / 0 | +1,089.4 / 0 | +3.8 / 0 | 39,919, 0 | 0 | 104 min |
-| aon | 17,853 | 2,046.3 | +815.9 / 0 | +38.3 / 0 | +1,213.7 / 0 | +25.4 / 0 | 19,263, 0 | 0 | 29 min |
-| scan | 26,894 | 3,550.0 | +940.1 / 0 | +34.6 / 0 | +1,357.7 / 0 | +26.1 / 0 | 26,836, 0 | 0 | 63 min |
-| mbist | 41,131 | 5,001.8 | +1,045.6 / 0 | +58.2 / 0 | +1,379.4 / 0 | +23.8 / 0 | 42,428, 0 | 0 | 69 min |
-| bira | 16,130 | 1,825.6 | +587.2 / 0 | +47.0 / 0 | +1,583.2 / 0 | +36.3 / 0 | 17,996, 0 | 0 | 24 min |
+| head | 40,438 | 5,984.4 | +420.4 / 0 | +34.1 / 0 | +1,102.6 / 0 | +10.4 / 0 | 40,666, 0 | 0 | 79 min |
+| aon | 18,217 | 2,077.1 | +871.4 / 0 | +34.5 / 0 | +1,241.0 / 0 | +25.2 / 0 | 19,620, 0 | 0 | 42 min |
+| scan | 27,051 | 3,559.7 | +888.6 / 0 | +31.0 / 0 | +1,409.3 / 0 | +27.8 / 0 | 26,995, 0 | 0 | 67 min |
+| mbist | 41,160 | 5,003.7 | +1,008.2 / 0 | +57.6 / 0 | +1,384.6 / 0 | +23.8 / 0 | 42,461, 0 | 0 | 97 min |
+| bira | 16,126 | 1,824.9 | +641.9 / 0 | +42.5 / 0 | +1,603.3 / 0 | +25.6 / 0 | 17,990, 0 | 0 | 21 min |
 | store | 24,455 | 2,644.6 | +342.2 / 0 | +48.4 / 0 | +920.1 / 0 | +38.3 / 0 | 26,726, 0 | 0 | 54 min |
 
 Cells are counted after layout, with buffers and tie cells. Run times are on four cores of an
-8-core machine that ran other builds beside them. The always-on part, the memory test and the
-result store were laid out from this release's RTL, and the scan piece from it before the last
-clean-up of the node package, which changes no logic in it. The head and BIRA pieces were laid
-out from the RTL of the node split, after which the head and the BIRA lane did not change.
-`syn/pnr_report.sh` printed the figures of each run.
+8-core machine that ran other builds beside them, and only one detailed route ran at a time, so
+a piece's time includes its wait for another's route. Every piece except the result store was
+laid out from the RTL and constraints of this version, with the partition reset timed at the
+memory test and BIRA ports and the synchronizer exceptions limited to their first stage. The
+result store and its constraints did not change since release 1.0, and its row is that
+release's run. `syn/pnr_report.sh` printed the figures of each run.
 
 The node was split at its power boundary so that its pieces are modules of the design. The
 signals between the partition and the always-on part went from 3,563 bits to 1,411 bits
@@ -247,22 +249,22 @@ memory that it starts in the cycle it starts. In no piece are the isolation (`en
 `make gates` synthesizes the top flattened, with its node, at `NODE_COUNT` 1 through the flow's
 synthesis (`syn/config.mk` with `SYN_NODE_COUNT`). `make gates-test` runs `top_unicast` on that
 netlist in Verilator with the cells' Liberty functions, and `make gates-reset` starts the
-netlist from unknown values in Icarus with the ASAP7 cell models. On this release's RTL it
+netlist from unknown values in Icarus with the ASAP7 cell models. On the RTL of this version it
 printed:
 
 | Figure | Value | Make target |
 | --- | --- | --- |
-| Cells | 173,373 (20,530 flops, 2 register-file macros), 23,169.9 um2, 11 minutes | `make gates-synth` |
+| Cells | 175,299 (20,542 flops, 2 register-file macros), 23,335.6 um2, 6 minutes | `make gates-synth` |
 | `top_unicast` on the netlist | passed (248 cycles compared, 226 checks, 7 returned packets and 1 dropped packet checked) | `make gates-test` |
 | Control outputs after reset from X | 204 bits known in each of 200 cycles after release, no settling cycle allowed, no unknown data output sample | `make gates-reset` |
 
-The whole of `make gates` took 30 minutes on a shared 8-core machine. An earlier version of the
+The whole of `make gates` took 19 minutes on a shared 8-core machine. An earlier version of the
 gate-level test was shown to fail on a scratch copy of the netlist with one hop-register output
 inverted; that was not repeated on this netlist.
 
 ## Known issues
 
-- The head meets hold at the fast corner by +3.8 ps, inside the 20 ps margin that the hold
+- The head meets hold at the fast corner by +10.4 ps, inside the 20 ps margin that the hold
   repair aims at, though not negative.
 - Each layout piece is timed alone against the port budget. The paths that leave a piece and
   come back within one cycle (status fill, node-register reads, a `CFG_COMMIT` write meeting a
