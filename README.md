@@ -7,12 +7,12 @@ holds the repair registers that the fuse distributor loads at boot. The specific
 `doc/interface.rst`, the verification plan `doc/verification.rst` and the review table
 `doc/design_review.rst`. Software sees the block through `include/enf_regs.h`.
 
-This is release 1.0. It contains every unit of the requirements, the three build options, the
-testbenches with their reference model, the proofs, the mutant table, the synthesis, layout and
-gate-level scripts for ASAP7, and the documents. It does not contain the later work of the
-requirements (logic BIST, scan compression, in-field MBIST, ECC-driven repair, a second ring
-direction), and no netlist, layout or log. What the release misses or leaves unchecked is in
-Known issues.
+This is release 1.0 with the fixes made after it. It contains every unit of the requirements,
+the three build options, the testbenches with their reference model, the proofs, the mutant
+table, the synthesis, layout and gate-level scripts for ASAP7, and the documents. It does not
+contain the later work of the requirements (logic BIST, scan compression, in-field MBIST,
+ECC-driven repair, a second ring direction), and no netlist, layout or log. What the release
+misses or leaves unchecked is in Known issues.
 
 ```
   test port ──┐                                                       ┌──> test port out
@@ -131,34 +131,32 @@ at 64 nodes, where 972 words return in 972 cycles with at most 71 words in fligh
 stall (`top_axis_throughput_64`), both in `make test`.
 
 
-A clean clone of this release (commit 4486b92, whose later commits change only this README)
-ran `.ci/run` with an empty home folder on an 8-core machine, beside the last layout run for
-its first ten minutes, and passed in 19.6 minutes. The stages share one make, so each time below
-runs from the common start to the end of the stage, with the stage's own CPU time.
+A clean clone of this version (commit 2d81d6f, whose later commits change only this README)
+ran `.ci/run` with an empty home folder, alone on an 8-core machine, and passed in 25.1
+minutes. The stages share one make, so each time below runs from the common start to the end of
+the stage, with the stage's own CPU time.
 
 | Stage | End | CPU time | Result |
 | --- | --- | --- | --- |
-| lint | 208 s | 144 s | passed |
-| elab | 206 s | 249 s | passed |
-| test (`COVERAGE=1`) | 1,165 s | 5,528 s | 150 passed, 0 failed, 1 known (`top_fuse_end_reads`, failed) |
-| formal | 249 s | 243 s | 24 tasks passed |
-| mutants | 745 s | 1,651 s | passed |
-| coverage | 1,178 s | 12 s | passed |
+| lint | 167 s | 187 s | passed |
+| elab | 150 s | 313 s | passed |
+| test (`COVERAGE=1`) | 1,489 s | 8,121 s | 163 passed, 0 failed |
+| formal | 421 s | 563 s | 26 tasks passed |
+| mutants | 978 s | 2,589 s | passed |
+| coverage | 1,506 s | 17 s | passed |
 
-`make coverage` merged the files of all 151 tests over the four shipped builds and `top_small`:
-lines 99.68 % (4,027 of 4,040, 2 excluded) and branches 98.78 % (1,705 of 1,726) of the shipped
-RTL, against 90 % required, and 89 of 89 cover properties of the bound checkers hit. `make
+`make coverage` merged the files of all 163 tests over the four shipped builds and `top_small`:
+lines 99.68 % (4,059 of 4,072, 2 excluded) and branches 98.79 % (1,716 of 1,737) of the shipped
+RTL, against 90 % required, and 91 of 91 cover properties of the bound checkers hit. `make
 mutants`: 27 of 30 rows killed, 1 proved equivalent by eqy, 2 waived with their reasons in
-`dv/mutants/mutants.tsv`. `make formal`: nine property sets, 24 tasks. The slower `abc pdr`
+`dv/mutants/mutants.tsv`. `make formal`: nine property sets, 26 tasks. The slower `abc pdr`
 proofs race two folds of their model with a limit of 1,200 s, because one fuse-load proof took
 24 s in one run and did not finish in 600 s in another (verification plan, section Formal
-proofs).
+proofs). The bounded read rule of the fuse-load set (`reads`, depth 13) took about 210 s.
 
-Two earlier clean clones of this release, before the last model and test changes, passed in
-35.6 and 33.7 minutes (the second with the fuse-load proof not finished in 600 s), and their
-test stages took 9,916 s and 10,331 s of CPU time for 144 tests. The build flags did not change
-between those runs and this one, and the cause of the difference in CPU time was not looked
-into.
+An earlier clean clone of this version, before the last coverage-table and README changes, ran
+beside two layout runs and failed only in its coverage stage (an exclusion left on a moved line
+and two new cover properties not in the plan's table, both mended) in 32.1 minutes.
 
 ### Synthesis
 
@@ -278,12 +276,11 @@ inverted; that was not repeated on this netlist.
 - The gate-level check runs one test (`top_unicast`) at one node. The bound checkers are left
   out, because the netlist no longer has the modules they bind to, the hop monitors sit on flops
   found by name, and a test that forces the node enable vector fails on the netlist.
-- `.ci/run` meets the aim of half an hour in its last run (19.6 minutes), but its lint, elab
-  and test took 19.4 minutes against the aim of ten minutes, and the two earlier runs took 35.6
-  and 33.7 minutes in all. The suite on the coverage images takes the most time, and its
-  64-node tests are the longest (`top_mbist_example` 261 s, `top_random_seed1` 175 s,
-  `top_scan_example` 171 s, `top_fuse_target4` 170 s in the last run). This is the second
-  attempt that misses the ten-minute aim.
+- `.ci/run` meets the aim of half an hour in its last run (25.1 minutes), but its lint, elab
+  and test took 24.8 minutes against the aim of ten minutes. The suite on the coverage images
+  takes the most time, and its 64-node tests are the longest (`top_mbist_example` 395 s,
+  `top_scan_example` 254 s, `top_random_seed1` 253 s, `top_fuse_target4` 252 s in the last
+  run). This is the second attempt that misses the ten-minute aim.
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
   design needs about 18 GB in Yosys. Verilator's checks on the flattened design (case coverage,
   latches, ordering, combinational loops, reset use) see the ring-sized units of the default
