@@ -124,12 +124,13 @@ which PyPI does not serve for Python 3.11 here, so the nearest served version is
 Targets 1, 3 and 4 are printed by every `make test`, and the figures above are those of the CI
 runs below. Target 2 was measured at 64 nodes on the RTL of release 1.0 (commit 86d206d), in
 69 minutes, with 12,800 captures and 19,759,104 shifts matched and no error, and at eight nodes
-on the same RTL. Neither row was run again on the RTL of this version. The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and with the
-sink held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876
+on the same RTL. Neither row was run again on the RTL of this version.
+
+The AXI4-Stream return path carries 1.0000 words a cycle into a ready sink, and with the sink
+held off the ingress admits exactly 96 words and holds `axis_in_tready` low for 4,876
 cycles against a stall limit of 1,024 with no abort, at eight nodes (`top_axis_throughput`) and
 at 64 nodes, where 972 words return in 972 cycles with at most 71 words in flight and no credit
 stall (`top_axis_throughput_64`), both in `make test`.
-
 
 A clean clone of this version (commit 2d81d6f, whose later commits change only this README)
 ran `.ci/run` with an empty home folder, alone on an 8-core machine, and passed in 25.1
