@@ -1933,7 +1933,8 @@ The first 15 bits of a record form ``enf_fuse_record_head_t``. A record
 therefore takes 16 bits plus 9 for each row slot and 8 for each column slot. A
 slot mask of zero, or fewer than 16 bits left in the block, ends the block's
 records, and the block's remaining words are not read. A record that needs more
-bits than its block has left counts as a record with bad parity.
+bits than its block has left counts as a record with bad parity. After a record
+with bad parity the loader can still read up to two further words of its block.
 
 Fuse load
 ---------
@@ -2678,7 +2679,9 @@ after edge c-2, and a transfer inside that window can be counted or not. An
 Update-DR finds the FIFO full when the level, taken in the same way at its own
 edge, is 8. The full and empty bits of TAPSTATUS are set when the level that
 they are loaded with is 8 and 0. The level is 0 while the core is in reset, and
-after a TCK reset it counts only the words written after it.
+after a TCK reset it counts only the words written after it. A Capture-DR at
+the ``tck`` edge at which the core reset falls can load any value into bits 1,
+2 and 8:5.
 
 The level is never below the number of words that the FIFO holds at edge c, so
 a host that reads level L can push 8 - L words without a drop. The ownership

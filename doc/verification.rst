@@ -987,7 +987,8 @@ in its own cycle and a checker may sample it one edge later.
        past word 255. The reference (``enf_fuse_walk_monitor``) follows the
        masks at absolute stream positions in the last two words received.
        After a record with bad parity the specification lets the loader read
-       the rest of the block, and the rule is stricter there. The solver time
+       up to two further words of its block. The rule holds those reads to
+       the masks as well and does not bound their number. The solver time
        grows about threefold with every cycle past ten, so the check is
        bounded. 13 cycles hold a walk start, a header and ten record words at
        the shortest answer of the free macro.

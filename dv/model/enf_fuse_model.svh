@@ -126,8 +126,8 @@ class enf_fuse_walk;
   // bits arrived, so they are kept as doubtful rather than predicted either way. The words that
   // the loader must read are counted and marked apart from those that it may read. A block ends
   // its reads at the word that holds the last bit of a zero slot mask, or of its last record when
-  // fewer than 16 bits remain, and the rest of a block with a failed record may or may not be
-  // read.
+  // fewer than 16 bits remain. The rest of a block with a failed record is accepted read or not,
+  // looser than the two further words that the specification allows.
   function void run(input logic [WordWidth-1:0] words[FuseWords], input int unsigned node_count);
     int unsigned address = 0;
     bit merging = 1'b1;

@@ -23,8 +23,8 @@ package fuse_model_pkg;
   typedef int unsigned word_queue_t[$];
 
   // outcome of a walk over an image. must_read marks the words that the load reads, and may_read
-  // adds those it is free to read or skip, the rest of a block behind a failed record and the
-  // blocks after it.
+  // adds those accepted read or skipped: the rest of a block behind a failed record, looser than
+  // the two words that the specification allows, and the blocks after it.
   typedef struct {
     merge_t      merges[$];
     int unsigned array_end;

@@ -312,10 +312,8 @@ inverted; that was not repeated on this netlist.
   complement, stops a load with `header_error`, and burns are refused until a load finds no such
   header. The eFuse model blows the bit of a pulse that a reset cuts, or leaves it clear, at
   random (`top_fuse_cut_blow`), and knows no marginal bit.
-- A core reset that falls at the Capture-DR edge of `TAPSTATUS` can leave the level, full and
-  empty bits of that one read inconsistent with each other, because the core reset clears the
-  FIFO's write-side flops that the `tck` domain captures. The FIFO is empty and takes no word
-  while the core is in reset, so only that read is affected. No test reaches the case.
+- After a record with bad parity the reference models accept reads of the rest of its block,
+  where the specification allows at most two further words, so no test checks that bound.
 - While a test generator was being written, one random boot at a read latency of 12 over records
   filling words 64 to 255 (366 merges) showed 18 eFuse reads 15 cycles apart instead of 13 and
   ended 17 cycles after the reference model's window, on the release RTL. The kept generator does
@@ -337,7 +335,9 @@ inverted; that was not repeated on this netlist.
   reset just before its trailer, because `top_ports_random` leaves at least two words of a cut
   packet unsent. Only `top_tap_abort` has a TAP word due at the edge after the abort.
 - The reference model compares every `TAPSTATUS` read except the ownership bit, which the
-  specification lets lag by a few `tck` periods. The reference model takes the TAP words that
+  specification lets lag by a few `tck` periods. It does not take the freedom of bits 1, 2 and
+  8:5 at the `tck` edge at which the core reset falls, so a read at that edge could fail a test
+  on a right design. The reference model takes the TAP words that
   the ingress discards itself, in every test, a discarded header only at its grant (`top_tap_bad`,
   `top_tap_wait`, `top_tap_stall`). A discarded word whose Update-DR fell on a `clk` edge is
   taken at the later of its two offer edges. A word whose Update-DR outcome is open is placed by
