@@ -155,6 +155,11 @@ proofs race two folds of their model with a limit of 1,200 s, because one fuse-l
 24 s in one run and did not finish in 600 s in another (verification plan, section Formal
 proofs). The bounded read rule of the fuse-load set (`reads`, depth 13) took about 210 s.
 
+A clean clone of commit 0c77ea1, whose changes since 2d81d6f are documents and test-model
+comments alone, later ran `.ci/run` in the same way on another 8-core machine and passed in 33.4
+minutes: every stage took more CPU time for the same work (test 11,062 s, elab 498 s), and
+single tests ran 20 to 30 % longer (`top_mbist_example` 484 s).
+
 An earlier clean clone of this version, before the last coverage-table and README changes, ran
 beside two layout runs and failed only in its coverage stage (an exclusion left on a moved line
 and two new cover properties not in the plan's table, both mended) in 32.1 minutes.
@@ -277,11 +282,13 @@ inverted; that was not repeated on this netlist.
 - The gate-level check runs one test (`top_unicast`) at one node. The bound checkers are left
   out, because the netlist no longer has the modules they bind to, the hop monitors sit on flops
   found by name, and a test that forces the node enable vector fails on the netlist.
-- `.ci/run` meets the aim of half an hour in its last run (25.1 minutes), but its lint, elab
-  and test took 24.8 minutes against the aim of ten minutes. The suite on the coverage images
-  takes the most time, and its 64-node tests are the longest (`top_mbist_example` 395 s,
-  `top_scan_example` 254 s, `top_random_seed1` 253 s, `top_fuse_target4` 252 s in the last
-  run). This is the second attempt that misses the ten-minute aim.
+- `.ci/run` met the aim of half an hour in 25.1 minutes on one 8-core machine and missed it in
+  33.4 minutes on a slower one with the same RTL and tests (Measured results), and its lint,
+  elab and test took 24.8 minutes in the faster run against the aim of ten minutes. The suite
+  on the coverage images takes the most time, and its 64-node tests are the longest
+  (`top_mbist_example` 395 s, `top_scan_example` 254 s, `top_random_seed1` 253 s,
+  `top_fuse_target4` 252 s in the faster run). This is the second attempt that misses the
+  ten-minute aim.
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
   design needs about 18 GB in Yosys. Verilator's checks on the flattened design (case coverage,
   latches, ordering, combinational loops, reset use) see the ring-sized units of the default
