@@ -344,9 +344,9 @@ inverted; that was not repeated on this netlist.
 - The reference model compares every `TAPSTATUS` read except the ownership bit, which the
   specification lets lag by a few `tck` periods. It does not take the freedom of bits 1, 2 and
   8:5 at the `tck` edge at which the core reset falls, so a read at that edge could fail a test
-  on a right design. The reference model takes the TAP words that
-  the ingress discards itself, in every test, a discarded header only at its grant (`top_tap_bad`,
-  `top_tap_wait`, `top_tap_stall`). A discarded word whose Update-DR fell on a `clk` edge is
+  on a right design. The reference model takes the TAP words that the ingress discards itself,
+  in every test, a discarded header only at its grant (`top_tap_bad`, `top_tap_wait`,
+  `top_tap_stall`). A discarded word whose Update-DR fell on a `clk` edge is
   taken at the later of its two offer edges. A word whose Update-DR outcome is open is placed by
   the TAPSTATUS model, which frames it without knowing a stall closure. A Capture-DR of
   `TAPSTATUS` comes at least 11 `tck` edges after an Update-DR of PACKET, because an IR scan separates them,
