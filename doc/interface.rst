@@ -2643,7 +2643,9 @@ Update-DR of PACKET is ignored while the core is in reset and does not set the
 word-dropped bit. The ``tck`` side sees the end of a core reset through a
 two-flop synchronizer, so an Update-DR at one of the first three rising edges
 of ``tck`` after the core leaves reset is ignored in the same way. A Capture-DR
-that leaves its state at one of those edges shows the core in reset. A word that
+that leaves its state at one of those edges shows the core in reset. A
+Capture-DR at the ``tck`` edge at which the core reset falls, or at one of the
+next two rising edges, can still load bit 0 of TAPSTATUS with 0. A word that
 finds the FIFO full is dropped and sets the word-dropped bit, which stays set
 until Test-Logic-Reset. A word whose Capture-DR loaded bit 0 with 1 is never
 dropped. The FIFO crosses into the core domain, where its words are offered to
@@ -2918,10 +2920,10 @@ Core reset
 While ``rst_n`` is low, every output of the core domain is zero. The test port
 is not sampled, ``axis_in_tready`` and ``apb_pready`` are low, and the TAP
 bridge ignores Update-DR of PACKET, empties its FIFO and shows the core in
-reset. A core reset alone clears everything except the TCK side, including the
-always-on parts of the nodes (repair registers, fused bits, unrepairable flags,
-``results_lost`` and the node interrupt registers) and every register to its
-reset value.
+reset after the delay given in TAP bridge. A core reset alone clears everything
+except the TCK side, including the always-on parts of the nodes (repair
+registers, fused bits, unrepairable flags, ``results_lost`` and the node
+interrupt registers) and every register to its reset value.
 
 Let edge 1 be the first rising edge of ``clk`` at which ``rst_n`` is sampled
 high. The core logic leaves reset after edge 2, and the fuse load starts. The

@@ -111,10 +111,13 @@ time of edge c-2 allows both levels.
 An Update-DR is ignored in the core reset, drops its word when the level at its
 own edge is 8 and pushes it otherwise. The core reset is taken as certain for
 the first three ``tck`` edges from the rise of ``rst_n`` and as over from the
-fourth edge after ``clk`` edge 2, and either value is accepted between them. The
-level, the full and empty bits against the level read, the word-dropped bit,
-the core-in-reset bit and the reserved bits are compared, and a read fails on
-any value outside the rule. The ownership bit is not compared, because the
+fourth edge after ``clk`` edge 2, and either value is accepted between them. It
+is also taken as certain from the fall of ``rst_n``, so a read at one of the
+two rising ``tck`` edges after the fall must show bit 0 set, and a read at the
+edge of the fall can be held to it, though the specification allows 0 there.
+The level, the full and empty bits against the level read, the word-dropped
+bit, the core-in-reset bit and the reserved bits are compared, and a read fails
+on any value outside the rule. The ownership bit is not compared, because the
 specification lets it lag by a few ``tck`` periods. A word that the reference
 model does not hold, which is a word whose Update-DR found the FIFO full or
 came at the end of a core reset, is pushed only in some outcomes. The

@@ -343,9 +343,10 @@ inverted; that was not repeated on this netlist.
   packet unsent. Only `top_tap_abort` has a TAP word due at the edge after the abort.
 - The reference model compares every `TAPSTATUS` read except the ownership bit, which the
   specification lets lag by a few `tck` periods. It does not take the freedom of bits 1, 2 and
-  8:5 at the `tck` edge at which the core reset falls, so a read at that edge could fail a test
-  on a right design. The reference model takes the TAP words that the ingress discards itself,
-  in every test, a discarded header only at its grant (`top_tap_bad`, `top_tap_wait`,
+  8:5 at the `tck` edge at which the core reset falls, nor that of bit 0 at that edge and the
+  next two rising edges, where the specification allows 0, so a read at those edges could fail
+  a test on a right design. The reference model takes the TAP words that the ingress discards
+  itself, in every test, a discarded header only at its grant (`top_tap_bad`, `top_tap_wait`,
   `top_tap_stall`). A discarded word whose Update-DR fell on a `clk` edge is
   taken at the later of its two offer edges. A word whose Update-DR outcome is open is placed by
   the TAPSTATUS model, which frames it without knowing a stall closure. A Capture-DR of
