@@ -782,14 +782,18 @@ specification, starts every trace in reset, drives every input freely
 afterwards and allows a further reset in any cycle. Every proof is unbounded
 except the read rule of the fuse load, which ``smtbmc bitwuzla`` checks to a
 depth of 13 cycles. The others use the ``abc pdr`` engine, except where the
-table names k-induction, which ``smtbmc yices`` runs at the depth given there. The scheduler is proved
-that way because ``abc pdr`` had not finished after ten minutes on the sums of
-its lane counts, and so is the credit loop on rings of more than one stage.
-The time of ``abc pdr`` varies widely with the load of the machine, from
-seconds to past ten minutes for the same fuse-load model, so the
-sets that take more than a few seconds run it twice in parallel on two folds
-of the model (``abc pdr`` and ``abc pdr -d``), and the first answer decides.
-Either engine finding a counterexample fails the task. The cover tasks of each
+table names k-induction, which ``smtbmc yices`` runs at the depth given there.
+The scheduler is proved that way because ``abc pdr`` had not finished after
+ten minutes on the sums of its lane counts, and so is the credit loop on rings
+of more than one stage. The search of ``abc pdr`` differs from run to run of
+the same model, and so does its time: on the fuse-load model without its
+lemmas, 13 of 16 runs of ``make formal-enf_fuse_load.prove`` with both folds,
+four at a time on an eight-core machine, passed in 5 to 13 s, and the other
+three had not finished after 400 s. The fuse load is therefore proved by
+k-induction on lemmas, and the other sets that take more than a few seconds
+run ``abc pdr`` twice in parallel on two folds of the model (``abc pdr`` and
+``abc pdr -d``), where the first answer decides. Either engine finding a
+counterexample fails the task. The cover tasks of each
 set must reach every cover statement of its harness within the depth given in
 the table, with ``smtbmc yices``, which shows that the assumptions leave the properties something to check. A
 task passes only when sby reports PASS, so a failed, undecided or timed-out
@@ -966,16 +970,30 @@ in its own cycle and a checker may sample it one edge later.
        ``credit_return``, ``return_bound`` and the lemmas have no concurrent
        assertion. ``a_credits_return`` of ``enf_top_checker`` checks the
        bound at steady sink ready.
-   * - ``enf_fuse`` with the BIRA at ``NODE_COUNT`` 8, the analyze record
-       buffer replaced by free read data, cover depth 16
+   * - ``enf_fuse`` with the BIRA at ``NODE_COUNT`` 64 (task ``prove``)
+       and 8 (task ``prove_small``), proved by k-induction at depth 2, the
+       analyze record buffer replaced by free read data, cover depth 16 at
+       ``NODE_COUNT`` 64
      - None. Commands, control-ring answers, the scheduler, the pulse width
        and the answers of the eFuse macro are free.
      - The fuse controller takes every read of the fuse load in the cycle in
        which the load issues it (``read_never_waits``). Outside a burn only
        the load reads, with no read of its own in flight or in the cycle of
        the answer, and a burn leaves the controller idle before the walk
-       after it starts.
-     - ``enf_repair_dist_load_checker``
+       after it starts. The induction rests on these lemmas: the walk runs
+       only in the distributor's load and merge states (``walk_in_load``),
+       the burn only in its program state (``burn_in_program``), whose end
+       it signals while idle (``burn_done_in_program``,
+       ``burn_done_idle``), the controller waits on a read exactly when the
+       walk or the burn waits on one (``read_in_flight``), and it is in a
+       pulse or its recovery exactly when the burn waits on a pulse
+       (``pulse_in_flight``).
+     - ``enf_repair_dist_load_checker``; ``walk_in_load`` and
+       ``burn_done_in_program`` in ``enf_repair_dist_checker``, and
+       ``burn_done_idle`` as ``done_idle`` in
+       ``enf_repair_dist_burn_checker``. ``burn_in_program``,
+       ``read_in_flight`` and ``pulse_in_flight`` relate the states of two
+       units and have no concurrent assertion.
    * - ``enf_repair_dist_load`` with ``enf_fuse_ctrl``, checked to a depth of
        13 cycles (tasks ``reads`` and ``reads_cover``), cover depth 10
      - The distributor starts a walk only while the loader is idle. The
@@ -997,11 +1015,8 @@ in its own cycle and a checker may sample it one edge later.
        the shortest answer of the free macro.
      - ``enf_repair_dist_load_checker``
 
-The fuse-load set is proved at eight nodes, because ``abc pdr`` had not
-finished after ten minutes at 64. The node count sizes the analyze walk, the parser's
-node check and the control ring. The reason the property holds (only the load
-reads outside a burn, one read at a time) does not depend on it, but larger
-sizes are not proved.
+The fuse-load proof runs at the node counts of the default and the small
+build. The build without the BIRA has no burn and is not proved.
 
 The ring as a whole is not proved. Its latency of k+3 cycles to node k and the
 absence of lost or duplicated packets follow from the hop properties and are

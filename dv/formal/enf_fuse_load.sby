@@ -1,11 +1,15 @@
 [tasks]
 prove
+prove_small
 cover
 reads
 reads_cover
 
 [options]
 prove: mode prove
+prove: depth 2
+prove_small: mode prove
+prove_small: depth 2
 cover: mode cover
 cover: depth 16
 # the read rule is proved to a bound, because the solver time grows about threefold with every
@@ -17,17 +21,18 @@ reads_cover: mode cover
 reads_cover: depth 10
 
 [engines]
-# the run time of abc pdr varies widely with the load of the machine, so two folds of the model race
-prove: abc pdr
-prove: abc pdr -d
+prove: smtbmc yices
+prove_small: smtbmc yices
 cover: smtbmc yices
 reads: smtbmc bitwuzla
 reads_cover: smtbmc yices
 
 [script]
 prove: read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_fuse_pkg.sv enf_fuse_ctrl.sv enf_repair_dist_load.sv enf_repair_dist_parse.sv enf_repair_dist_analyze.sv enf_repair_dist_burn.sv enf_repair_dist.sv enf_cmd_queue.sv enf_fuse.sv enf_ram_1r1w_free.sv enf_fuse_load_formal.sv --top enf_fuse_load_formal
+prove_small: read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_fuse_pkg.sv enf_fuse_ctrl.sv enf_repair_dist_load.sv enf_repair_dist_parse.sv enf_repair_dist_analyze.sv enf_repair_dist_burn.sv enf_repair_dist.sv enf_cmd_queue.sv enf_fuse.sv enf_ram_1r1w_free.sv enf_fuse_load_formal.sv --top enf_fuse_load_formal -G NODE_COUNT=8
 cover: read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_fuse_pkg.sv enf_fuse_ctrl.sv enf_repair_dist_load.sv enf_repair_dist_parse.sv enf_repair_dist_analyze.sv enf_repair_dist_burn.sv enf_repair_dist.sv enf_cmd_queue.sv enf_fuse.sv enf_ram_1r1w_free.sv enf_fuse_load_formal.sv --top enf_fuse_load_formal
 prove: prep -top enf_fuse_load_formal
+prove_small: prep -top enf_fuse_load_formal
 cover: prep -top enf_fuse_load_formal
 reads: read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_fuse_pkg.sv enf_fuse_ctrl.sv enf_repair_dist_load.sv enf_fuse_walk_monitor.sv enf_fuse_load_reads_formal.sv --top enf_fuse_load_reads_formal
 reads_cover: read_slang enf_first_reset_monitor.sv enf_pkg.sv enf_fuse_pkg.sv enf_fuse_ctrl.sv enf_repair_dist_load.sv enf_fuse_walk_monitor.sv enf_fuse_load_reads_formal.sv --top enf_fuse_load_reads_formal

@@ -7,6 +7,7 @@ module enf_repair_dist_burn_checker
     input logic                                control_burn_start,
     input enf_burn_state_e                     state_q,
     input logic                                done_phase_q,
+    input logic                                done_q,
     input logic            [FuseAddrWidth-1:0] index_q,
     input logic            [FuseAddrWidth-1:0] length_q,
     input logic                                mismatch,
@@ -65,6 +66,10 @@ module enf_repair_dist_burn_checker
       index_q == '0 && burn_fuse_program_bit == DoneBit &&
       verified_q == {1'b0, length_q} + 1'b1);
 
+  // done only while idle
+  a_done_idle :
+  assert property (done_q |-> state_q == BURN_IDLE);
+
   c_done_bit_pulse :
   cover property (burn_fuse_program_valid && done_phase_q);
 
@@ -79,6 +84,7 @@ bind enf_repair_dist_burn enf_repair_dist_burn_checker u_enf_repair_dist_burn_ch
     .control_burn_start     (control_burn_start),
     .state_q                (state_q),
     .done_phase_q           (done_phase_q),
+    .done_q                 (done_q),
     .index_q                (index_q),
     .length_q               (length_q),
     .mismatch               (mismatch),

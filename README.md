@@ -150,10 +150,13 @@ the stage, with the stage's own CPU time.
 lines 99.68 % (4,059 of 4,072, 2 excluded) and branches 98.79 % (1,716 of 1,737) of the shipped
 RTL, against 90 % required, and 91 of 91 cover properties of the bound checkers hit. `make
 mutants`: 27 of 30 rows killed, 1 proved equivalent by eqy, 2 waived with their reasons in
-`dv/mutants/mutants.tsv`. `make formal`: nine property sets, 26 tasks. The slower `abc pdr`
-proofs race two folds of their model with a limit of 1,200 s, because one fuse-load proof took
-24 s in one run and did not finish in 600 s in another (verification plan, section Formal
-proofs). The bounded read rule of the fuse-load set (`reads`, depth 13) took about 210 s.
+`dv/mutants/mutants.tsv`. `make formal`: nine property sets, 27 tasks, each with a limit of
+1,200 s. The time of `abc pdr` differs from run to run of one model: on the fuse-load model
+without lemmas, `make formal-enf_fuse_load.prove` passed in 5 to 13 s in 13 of 16 runs and had
+not finished after 400 s in three. That proof is therefore by k-induction on lemmas, at 64 and
+at 8 nodes, in about a second each, and the other slower `abc pdr` proofs race two folds of
+their model (verification plan, section Formal proofs). The bounded read rule of the fuse-load
+set (`reads`, depth 13) took about 210 s.
 
 A clean clone of commit 0c77ea1, whose changes since 2d81d6f are documents and test-model
 comments alone, later ran `.ci/run` in the same way on another 8-core machine and passed in 33.4
