@@ -792,8 +792,10 @@ four at a time on an eight-core machine, passed in 5 to 13 s, and the other
 three had not finished after 400 s. The fuse load is therefore proved by
 k-induction on lemmas, and the other sets that take more than a few seconds
 run ``abc pdr`` twice in parallel on two folds of the model (``abc pdr`` and
-``abc pdr -d``), where the first answer decides. Either engine finding a
-counterexample fails the task. The cover tasks of each
+``abc pdr -d``), where the first answer decides. Eight runs of each of the
+eight ``abc pdr`` tasks, four at a time, all passed, the longest in 53 s
+(``enf_fifo_async.prove``). Either engine finding a counterexample fails the
+task. The cover tasks of each
 set must reach every cover statement of its harness within the depth given in
 the table, with ``smtbmc yices``, which shows that the assumptions leave the properties something to check. A
 task passes only when sby reports PASS, so a failed, undecided or timed-out

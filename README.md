@@ -132,19 +132,19 @@ cycles against a stall limit of 1,024 with no abort, at eight nodes (`top_axis_t
 at 64 nodes, where 972 words return in 972 cycles with at most 71 words in flight and no credit
 stall (`top_axis_throughput_64`), both in `make test`.
 
-A clean clone of this version (commit 2d81d6f, whose later commits change only this README)
-ran `.ci/run` with an empty home folder, alone on an 8-core machine, and passed in 25.1
-minutes. The stages share one make, so each time below runs from the common start to the end of
-the stage, with the stage's own CPU time.
+A clean clone of this version (commit e44e641, whose later commits change only this README and
+the verification plan) ran `.ci/run` with an empty home folder, alone on an 8-core machine, and
+passed in 17.5 minutes. The stages share one make, so each time below runs from the common
+start to the end of the stage, with the stage's own CPU time.
 
 | Stage | End | CPU time | Result |
 | --- | --- | --- | --- |
-| lint | 167 s | 187 s | passed |
-| elab | 150 s | 313 s | passed |
-| test (`COVERAGE=1`) | 1,489 s | 8,121 s | 163 passed, 0 failed |
-| formal | 421 s | 563 s | 26 tasks passed |
-| mutants | 978 s | 2,589 s | passed |
-| coverage | 1,506 s | 17 s | passed |
+| lint | 102 s | 127 s | passed |
+| elab | 62 s | 230 s | passed |
+| test (`COVERAGE=1`) | 1,037 s | 5,895 s | 163 passed, 0 failed |
+| formal | 278 s | 351 s | 27 tasks passed |
+| mutants | 633 s | 1,610 s | passed |
+| coverage | 1,050 s | 12 s | passed |
 
 `make coverage` merged the files of all 163 tests over the four shipped builds and `top_small`:
 lines 99.68 % (4,059 of 4,072, 2 excluded) and branches 98.79 % (1,716 of 1,737) of the shipped
@@ -158,14 +158,20 @@ at 8 nodes, in about a second each, and the other slower `abc pdr` proofs race t
 their model (verification plan, section Formal proofs). The bounded read rule of the fuse-load
 set (`reads`, depth 13) took about 210 s.
 
-A clean clone of commit 0c77ea1, whose changes since 2d81d6f are documents and test-model
-comments alone, later ran `.ci/run` in the same way on another 8-core machine and passed in 33.4
-minutes: every stage took more CPU time for the same work (test 11,062 s, elab 498 s), and
-single tests ran 20 to 30 % longer (`top_mbist_example` 484 s).
+Clean clones of earlier commits ran in the same way on other 8-core machines. Commit 2d81d6f
+passed in 25.1 minutes (test 8,121 s CPU). Commit 0c77ea1, whose changes since 2d81d6f are
+documents and test-model comments alone, passed in 33.4 minutes on a slower machine, where every
+stage took more CPU time for the same work (test 11,062 s, elab 498 s) and single tests ran 20
+to 30 % longer (`top_mbist_example` 484 s). Commit a1be8ec, which differs from this version only
+in the fuse-load proof, its checker assertions and their documents, failed in its formal stage
+in 25.0 minutes: the fuse-load proof, then raced by two runs of `abc pdr`, had not finished
+after its limit of 1,200 s. In this version that proof is by k-induction (verification plan,
+section Formal proofs).
 
-An earlier clean clone of this version, before the last coverage-table and README changes, ran
-beside two layout runs and failed only in its coverage stage (an exclusion left on a moved line
-and two new cover properties not in the plan's table, both mended) in 32.1 minutes.
+An earlier clean clone of the RTL of 2d81d6f, before its last coverage-table and README
+changes, ran beside two layout runs and failed only in its coverage stage (an exclusion left on
+a moved line and two new cover properties not in the plan's table, both mended) in 32.1
+minutes.
 
 ### Synthesis
 
@@ -285,13 +291,19 @@ inverted; that was not repeated on this netlist.
 - The gate-level check runs one test (`top_unicast`) at one node. The bound checkers are left
   out, because the netlist no longer has the modules they bind to, the hop monitors sit on flops
   found by name, and a test that forces the node enable vector fails on the netlist.
-- `.ci/run` met the aim of half an hour in 25.1 minutes on one 8-core machine and missed it in
-  33.4 minutes on a slower one with the same RTL and tests (Measured results), and its lint,
-  elab and test took 24.8 minutes in the faster run against the aim of ten minutes. The suite
-  on the coverage images takes the most time, and its 64-node tests are the longest
-  (`top_mbist_example` 395 s, `top_scan_example` 254 s, `top_random_seed1` 253 s,
-  `top_fuse_target4` 252 s in the faster run). This is the second attempt that misses the
+- `.ci/run` met the aim of half an hour in 17.5 and 25.1 minutes on two 8-core machines and
+  missed it in 33.4 minutes on a slower one with the same RTL and tests (Measured results), and
+  its lint, elab and test took 17.3 minutes in the fastest run against the aim of ten minutes.
+  The suite on the coverage images takes the most time, and its 64-node tests are among the
+  longest (`top_mbist_example` 227 s, `top_random_seed1` 154 s, `top_scan_example` 152 s,
+  `top_fuse_target4` 151 s in the fastest run). This is the second attempt that misses the
   ten-minute aim.
+- The time of an `abc pdr` proof differs from run to run of one model, and a proof that has
+  not finished by its limit of 1,200 s fails `make formal`. Eight runs of each of the eight
+  `abc pdr` tasks, four at a time on an 8-core machine (`make formal-<set>.<task>`), all passed,
+  the longest in 53 s (`enf_fifo_async.prove`), but that does not rule out a rare run that does
+  not finish, as three of 16 runs of the fuse-load proof with `abc pdr` did (that proof is by
+  k-induction).
 - The default build is elaborated by `make elab` at eight nodes, because the flattened 64-node
   design needs about 18 GB in Yosys. Verilator's checks on the flattened design (case coverage,
   latches, ordering, combinational loops, reset use) see the ring-sized units of the default
